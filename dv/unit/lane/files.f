@@ -1,0 +1,8 @@
+rtl/apy_pkg.sv
+rtl/apy_mont_mul.sv
+rtl/apy_lane.sv
+rtl/apy_twiddle.sv
+dv/bind/apy_mont_mul_sva.sv
+dv/bind/apy_lane_sva.sv
+dv/bind/apy_twiddle_sva.sv
+dv/unit/lane/tb_lane.sv
