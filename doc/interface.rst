@@ -216,7 +216,9 @@ fetched job keeps the ring's context until its completion is written, a ring
 can never be rebound under a job that was fetched from it.
 
 Setting ``ENABLE`` clears ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_TAIL``, ``CQ_HEAD`` and
-``ERROR``. Clearing ``ENABLE`` stops fetching. Jobs already fetched run to the
+``ERROR``. Writing ``ENABLE`` as one to a ring that is already enabled has no
+effect. Writes to read-only registers and fields are ignored, and
+``CORE_STATE`` of a core at or above ``CORES`` reads as zero. Clearing ``ENABLE`` stops fetching. Jobs already fetched run to the
 end and their completions are written, after which the ring is ``IDLE``.
 
 Rings and completions
@@ -463,8 +465,9 @@ down to 0, with the same m and t, and w = q - zeta[2m - 1 - g]::
     u = x[i], v = x[i + t]
     x[i] = u + v mod q, x[i + t] = mont(u - v mod q, w)
 
-and then x[i] = mont(x[i], f) for every i. With f = N^-1 * R^2 mod q, ``INTT``
-undoes ``NTT``.
+and then x[i] = mont(x[i], f) for every i. With f = N^-1 * R mod q, ``INTT``
+undoes ``NTT``. After a ``PMUL`` or ``BASEMUL``, whose products carry R^-1,
+f = N^-1 * R^2 mod q gives the plain product.
 
 ``BASEMUL d, a, b`` follows an incomplete transform (L = log2 N - 1). For each
 pair p from 0 to N/2 - 1, with z = zeta[2^(L-1) + (p >> 1)] for even p and
@@ -488,7 +491,8 @@ ends. Software never chooses the context of a job.
   and sets the tag to that context. A write to a line owned by another context
   is dropped and counts one fault.
 * A fault does not stop the job. The completion gives the job's fault count
-  and the first faulting line in the order the block observed the faults.
+  and its first faulting line, which is the lowest-numbered faulting line of
+  the earliest instruction, in program order, that had a fault.
 
 Lines are only ever written whole, so a line changes owner only by being
 overwritten. After reset every line is zero and free.
@@ -557,9 +561,13 @@ Errors
    * - SLVERR or DECERR on a program, seed or buffer transfer
      - the transfer's other bursts complete on the bus, the job issues nothing
        more, drains and ends ``BUS_ERROR``
-   * - SLVERR or DECERR on a descriptor read or completion write
-     - the ring stops fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit
-       r; its fetched jobs still run and their completions are attempted
+   * - SLVERR or DECERR on a descriptor read
+     - the descriptor does not count as fetched (``SQ_HEAD`` stays), the ring
+       stops fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit r; its
+       fetched jobs still run and their completions are written
+   * - SLVERR or DECERR on a completion write
+     - the completion counts as written (``CQ_TAIL`` advances), the ring stops
+       fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit r
    * - configuration write to an enabled or busy ring
      - ignored, ``CONFIG_ERROR``
    * - release refused

@@ -1,0 +1,248 @@
+Reference model
+===============
+
+The reference model is a transaction-level Python model of the whole block,
+written with NumPy from the interface specification alone. It holds the
+register file, the eight rings, the key memory with its tags and a sparse
+image of host memory, and it runs every job instruction by instruction in
+program order. Jobs take no time in the model. A job runs to its end as soon
+as the ring rules allow it to be fetched, so every register value the model
+gives is the value the block settles at. The top-level testbench reads the
+vectors the model writes and never computes an expected value itself.
+
+Structure
+---------
+
+The model lives in ``dv/model/apy_model``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``arith``
+     - ``mont``, a bit-exact Montgomery reduction for cross-checks, prime and
+       root search, the seed rule, NTT, INTT, PMUL, PADD, PSUB and BASEMUL
+   * - ``isa``
+     - instruction, descriptor and completion encodings
+   * - ``memory``
+     - host memory image with the expected-write log and error ranges, and
+       the tagged key memory
+   * - ``core``
+     - one job on one core: fetch, ILLEGAL rules, slot written bits, key
+       faults and the completion fields
+   * - ``block``
+     - registers, ring pointers and phase bits, fetch flow control, dispatch,
+       release and reset
+   * - ``scenario``
+     - the test builder that drives the block model and writes the vectors
+   * - ``programs``
+     - programs shared by several tests
+
+The transforms follow the layer equations of the specification literally, one
+NumPy operation per layer. Every arithmetic input is checked to lie in
+[0, q), because the specification leaves other inputs unspecified, and the
+model refuses to produce a vector from them.
+
+Writing a test
+--------------
+
+A test is one file in ``dv/tests/cases``. It sets ``SEED``, ``CORES`` and
+``LANES`` and defines ``build(scenario)``, which configures rings, places
+data in host memory, submits jobs and waits for them. Each call emits the
+register commands for the testbench and updates the model at the same time.
+For example, the N = 64 mixed test is::
+
+    def build(scenario):
+        scenario.setup_ring(0, context=1, size=2)
+        job = programs.mixed_job(scenario, 6)
+        scenario.submit(0, [job])
+        scenario.wait(0)
+
+``wait`` polls ``CQ_TAIL`` until it reaches the model's count and then checks
+``SQ_TAIL``, ``SQ_HEAD`` and the ring status. Moduli are random NTT-friendly
+primes drawn from the test's seed, and psi is a random primitive root of the
+needed order. The default f is 2^-L R^2 mod q, which takes INTT of a PMUL or
+BASEMUL result back to the plain product. Unused seed entries are filled with
+random residues, and the rest of the last program beat with an invalid
+instruction, so a fetch or expansion that reads too far shows up.
+
+``python3 dv/model/gen_vectors.py --out build/vectors --test all`` writes one
+folder per test (``--test NAME`` for one, ``--list`` for the list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mem_init.hex``
+     - initial host memory, ``ADDR DATA`` per 32-byte beat, byte 0 in the
+       last two hex digits
+   * - ``regs.txt``
+     - register script: ``W``, ``R``, ``P`` (poll), ``I`` (wait for the
+       interrupt), ``D`` (idle), ``X`` (reset) and ``#`` comments
+   * - ``expect_writes.txt``
+     - every beat the block must write, ``ADDR DATA MASK``, in model order
+   * - ``errors.txt``
+     - address ranges that answer SLVERR (2) or DECERR (3)
+   * - ``meta.txt``
+     - ``cores``, ``lanes``, ``max_cycles`` and ``seed``
+   * - ``model_log.txt``
+     - every job with its instructions and outcome, for debugging only
+
+Compare masks
+-------------
+
+A completion record is compared in full except where the specification leaves
+a field open. The cycle count is masked (it is compared as zero for
+``DESC_ERROR``). The core field is masked when the build has more than one
+core. The first faulting line is masked when the first instruction that
+faulted met more than one foreign or free line, because the specification
+gives the lines in the order the block observed them. Its valid bit and the
+fault count are always compared.
+
+Outcomes the model refuses
+--------------------------
+
+Some outcomes depend on timing that the specification leaves free. Rather
+than guess, the model raises ``AmbiguousTest`` and the generator stops. This
+happens when
+
+* two jobs of one ring may be in flight on different cores, or a
+  ``DESC_ERROR`` descriptor is fetched behind a job of the same ring that is
+  still running (its completion may overtake),
+* jobs of different rings may run together and share key lines that one of
+  them writes,
+* a bus error could race an instruction with a visible effect (a later
+  independent store, or a store before the first transform of a job whose
+  seeds fail),
+* a write, a ``KEYLOAD`` or a descriptor or completion transfer meets an
+  error range,
+* host data is placed where the block has already written, or the block
+  reads after a reset what it wrote before it.
+
+Host memory only changes by the block's own writes during a test, because
+the register script cannot write memory. A ring therefore gets fresh queue
+addresses whenever it is enabled again, and a reused queue entry must hold
+the same descriptor.
+
+Checks of the model
+-------------------
+
+``dv/model/test_model.py`` runs under pytest or on its own and takes a few
+seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Against
+   * - NTT at N = 64, 256, 1,024 and 4,096 for q = 7681, 12289, 8380417
+       and the largest prime below 2^31 with 2^13 dividing q - 1
+     - ``galois.ntt`` of the input twisted by psi^i, after bit reversal
+   * - incomplete NTT (q = 3329 with L = 7, and two more)
+     - two twisted ``galois.ntt`` transforms of size N/2 on the even and odd
+       coefficients
+   * - INTT after NTT
+     - the input, with f = N^-1 R (and x R with f = N^-1 R^2)
+   * - INTT of PMUL of two transforms, INTT of BASEMUL
+     - schoolbook product mod X^N + 1, and once galois polynomial arithmetic
+   * - ``mont`` and the lane's reduction steps
+     - a * b * R^-1 mod q from Python integers, q from 3 to 2^31 - 1
+   * - seed rule
+     - psi^brv(k) R mod q for L from 5 to 12
+   * - encodings, descriptor checks, ILLEGAL rules, key tags, ring registers
+       and release refusals
+     - tables taken from the specification
+   * - every test case
+     - builds and writes well-formed vectors
+
+Note that the specification's statement that f = N^-1 R^2 undoes a plain
+NTT does not follow from its own equations. The forward and inverse layers
+carry no Montgomery factor, so that f leaves x R. The tests use f = N^-1 R
+after a plain transform and N^-1 R^2 after PMUL or BASEMUL.
+
+What the model leaves out
+-------------------------
+
+The model has no notion of cycles, so it gives no cycle counts, utilization
+or latency, and it does not check that timing is independent of data. It
+does not model abort, descriptor-read and completion-write errors (ring
+``ERROR``), bus errors on writes or on ``KEYLOAD``, or the contents of
+``CORE_STATE``. Jobs of one ring that may run concurrently on several cores
+are outside what the vector format can express, because the completion queue
+entry each one lands in depends on finish order.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it covers
+   * - ``job_n64``, ``job_n256``, ``job_n1024``, ``job_n4096``
+     - 1 core, 2 lanes
+     - HLOAD, KEYLOAD, KLOAD, two NTT, PMUL, INTT, PADD, PSUB, HSTORE,
+       KSTORE and KEYSTORE in one job, random q, buffers across 4 KiB
+       boundaries and above 4 GiB
+   * - ``q_max``
+     - 1, 2
+     - largest q below 2^31 with 2^13 dividing q - 1, inputs all 0, all q - 1
+       and mixed extremes
+   * - ``incomplete_basemul``
+     - 1, 2
+     - L = log2 N - 1 with BASEMUL, Kyber (3329, psi = 17) and random q
+   * - ``alt_moduli``
+     - 1, 2
+     - six back-to-back jobs alternating two moduli
+   * - ``seed_reuse``
+     - 1, 2
+     - one seed address read with L = 7 and L = 8 (design-review case 3)
+   * - ``desc_error``
+     - 1, 2
+     - every ``DESC_ERROR`` rule, then valid jobs with q = 3, q = 2^31 - 1 and
+       an incomplete transform
+   * - ``illegal``
+     - 1, 2
+     - every ILLEGAL rule, with earlier stores that must finish and later ones
+       that must not
+   * - ``ignored_fields``
+     - 1, 2
+     - unused instruction fields set to ones and noise
+   * - ``dr1_stale_slot``
+     - 1, 2
+     - design-review case 1, before and after a reset
+   * - ``dr2_keyload32``
+     - 1, 2
+     - design-review case 2, 32-line KEYLOAD then KLOAD and KEYSTORE
+   * - ``dr2_two_contexts``
+     - 2, 2
+     - design-review case 2 with two contexts on two cores at once
+   * - ``key_faults``
+     - 1, 2
+     - foreign and free lines: zeros, dropped writes, counts and first line
+   * - ``release``
+     - 1, 2
+     - refusals (context 0, bound context, reset sweep, release sweep) and a
+       release that frees lines for another context
+   * - ``ring_wrap``
+     - 1, 2
+     - two-entry ring, fetch held by a full completion queue, phase bits
+   * - ``ring_config``
+     - 1, 2
+     - field widths, unmapped addresses, refused enables and configuration
+       writes, pointer clearing
+   * - ``irq``
+     - 1, 2
+     - completion interrupt, a masked ring, W1C clearing
+   * - ``bus_error``
+     - 1, 2
+     - SLVERR on a buffer and a program beat, DECERR on seeds
+
+Two tests rely on the testbench as well as on the block. ``release`` writes
+``RELEASE`` in the third register access after a reset and expects a refusal,
+so those accesses must end within the 256-cycle reset sweep. ``release`` and
+``dr1_stale_slot`` read after a reset only what ``mem_init.hex`` placed, so
+the testbench may keep or reload memory at reset, but must not clear it.

@@ -1,0 +1,318 @@
+"""Register file, rings, dispatch and key-memory release of the whole block.
+
+Jobs take no time here: a job runs to its end as soon as it can be fetched.
+Register reads therefore give the value the block settles at, and the
+scenario only reads registers once the hardware has settled too.
+"""
+
+from dataclasses import dataclass, field
+
+from .core import Core
+from .isa import (STATUS_DESC_ERROR, Completion, Descriptor)
+from .memory import AmbiguousTest, HostMemory, KeyMemory
+
+RINGS = 8
+ID_VALUE = 0x41504E54
+VERSION = 1
+
+# Global registers
+REG_ID = 0x000
+REG_CONFIG = 0x004
+REG_STATUS = 0x008
+REG_ERROR = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_RELEASE = 0x018
+REG_CORE_STATE = 0x300
+RING_BASE = 0x100
+RING_STRIDE = 0x40
+
+# Ring registers, offset from the ring base
+SQ_BASE_LO = 0x00
+SQ_BASE_HI = 0x04
+CQ_BASE_LO = 0x08
+CQ_BASE_HI = 0x0C
+SIZE = 0x10
+CONTEXT = 0x14
+CONTROL = 0x18
+STATUS = 0x1C
+SQ_TAIL = 0x20
+SQ_HEAD = 0x24
+CQ_TAIL = 0x28
+CQ_HEAD = 0x2C
+CONFIG_REGISTERS = (SQ_BASE_LO, SQ_BASE_HI, CQ_BASE_LO, CQ_BASE_HI, SIZE, CONTEXT)
+
+# Ring status bits
+RING_ENABLED = 1 << 0
+RING_IDLE = 1 << 1
+RING_ERROR = 1 << 2
+RING_CONFIG_ERROR = 1 << 3
+RING_ABORTING = 1 << 4
+
+STATUS_RESET_SWEEP_BUSY = 1 << 0
+STATUS_RELEASE_BUSY = 1 << 1
+ERROR_RELEASE_REFUSED = 1 << 0
+
+POINTER_MASK = 0xFFFF
+
+
+def ring_register(ring, offset):
+    return RING_BASE + RING_STRIDE * ring + offset
+
+
+@dataclass
+class Ring:
+    sq_base: int = 0
+    cq_base: int = 0
+    size: int = 0
+    context: int = 0
+    enabled: bool = False
+    error: bool = False
+    config_error: bool = False
+    sq_tail: int = 0
+    sq_head: int = 0
+    cq_tail: int = 0
+    cq_head: int = 0
+
+    def entries(self):
+        return 1 << self.size
+
+    def idle(self):
+        # Jobs finish at once in this model, so every fetched job is done.
+        return True
+
+    def can_fetch(self):
+        if not self.enabled or self.error or self.sq_tail == self.sq_head:
+            return False
+        in_flight = (self.sq_head - self.cq_tail) & POINTER_MASK
+        used = (self.cq_tail - self.cq_head) & POINTER_MASK
+        return in_flight < self.entries() - used
+
+
+@dataclass
+class JobRecord:
+    ring: int
+    valid: bool
+    key_ranges: list = field(default_factory=list)
+
+
+class Block:
+    def __init__(self, cores=1, lanes=2):
+        self.cores = cores
+        self.lanes = lanes
+        self.hostmem = HostMemory()
+        self.keymem = KeyMemory()
+        self.core = Core(self.hostmem, self.keymem)
+        self.log = []
+        self.completions = []
+        self.reset()
+
+    # Reset
+
+    def reset(self):
+        self.rings = [Ring() for _ in range(RINGS)]
+        self.error = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.release_context = 0
+        self.reset_sweep = True
+        self.release_sweep = False
+        self.round_robin = 0
+        self.in_flight = []
+        self.keymem.reset()
+        self.hostmem.reset()
+
+    def settle(self):
+        """Called where the testbench waits: every sweep has ended by then."""
+        self.reset_sweep = False
+        self.release_sweep = False
+        self.advance()
+
+    def waited_for(self, ring):
+        """The testbench saw every completion of this ring."""
+        self.in_flight = [job for job in self.in_flight if job.ring != ring]
+
+    # Registers
+
+    def read(self, address):
+        address &= 0xFFC
+        if address == REG_ID:
+            return ID_VALUE
+        if address == REG_CONFIG:
+            return self.cores | self.lanes << 8 | RINGS << 16 | VERSION << 24
+        if address == REG_STATUS:
+            return (STATUS_RESET_SWEEP_BUSY if self.reset_sweep else 0) | \
+                (STATUS_RELEASE_BUSY if self.release_sweep else 0)
+        if address == REG_ERROR:
+            return self.error
+        if address == REG_IRQ_STATUS:
+            return self.irq_status
+        if address == REG_IRQ_ENABLE:
+            return self.irq_enable
+        if address == REG_RELEASE:
+            return self.release_context
+        if REG_CORE_STATE <= address < REG_CORE_STATE + 4 * self.cores:
+            return 0
+        if RING_BASE <= address < RING_BASE + RING_STRIDE * RINGS:
+            ring = self.rings[(address - RING_BASE) // RING_STRIDE]
+            return self._read_ring(ring, (address - RING_BASE) % RING_STRIDE)
+        return 0
+
+    def _read_ring(self, ring, offset):
+        values = {
+            SQ_BASE_LO: ring.sq_base & 0xFFFFFFC0,
+            SQ_BASE_HI: ring.sq_base >> 32,
+            CQ_BASE_LO: ring.cq_base & 0xFFFFFFE0,
+            CQ_BASE_HI: ring.cq_base >> 32,
+            SIZE: ring.size,
+            CONTEXT: ring.context,
+            CONTROL: int(ring.enabled),
+            STATUS: (RING_ENABLED if ring.enabled else 0) | (RING_IDLE if ring.idle() else 0)
+            | (RING_ERROR if ring.error else 0) | (RING_CONFIG_ERROR if ring.config_error else 0),
+            SQ_TAIL: ring.sq_tail,
+            SQ_HEAD: ring.sq_head,
+            CQ_TAIL: ring.cq_tail,
+            CQ_HEAD: ring.cq_head,
+        }
+        return values.get(offset, 0)
+
+    def write(self, address, data):
+        address &= 0xFFC
+        data &= 0xFFFFFFFF
+        if address == REG_ERROR:
+            self.error &= ~data
+        elif address == REG_IRQ_STATUS:
+            self.irq_status &= ~data
+        elif address == REG_IRQ_ENABLE:
+            self.irq_enable = data & 0xFFFF
+        elif address == REG_RELEASE:
+            self._release(data & 0xFF)
+        elif RING_BASE <= address < RING_BASE + RING_STRIDE * RINGS:
+            self._write_ring(self.rings[(address - RING_BASE) // RING_STRIDE],
+                             (address - RING_BASE) % RING_STRIDE, data)
+        self.advance()
+
+    def _write_ring(self, ring, offset, data):
+        if offset in CONFIG_REGISTERS:
+            if ring.enabled or not ring.idle():
+                ring.config_error = True
+                return
+            if offset == SQ_BASE_LO:
+                ring.sq_base = (ring.sq_base & ~0xFFFFFFFF) | (data & 0xFFFFFFC0)
+            elif offset == SQ_BASE_HI:
+                ring.sq_base = (ring.sq_base & 0xFFFFFFFF) | data << 32
+            elif offset == CQ_BASE_LO:
+                ring.cq_base = (ring.cq_base & ~0xFFFFFFFF) | (data & 0xFFFFFFE0)
+            elif offset == CQ_BASE_HI:
+                ring.cq_base = (ring.cq_base & 0xFFFFFFFF) | data << 32
+            elif offset == SIZE:
+                ring.size = data & 0xF
+            elif offset == CONTEXT:
+                ring.context = data & 0xFF
+        elif offset == CONTROL:
+            if data & 2:
+                raise AmbiguousTest("abort is not modelled")
+            if data & 1:
+                if ring.enabled:
+                    raise AmbiguousTest("setting ENABLE on an enabled ring")
+                if not ring.idle() or not 1 <= ring.size <= 12 or ring.context == 0:
+                    ring.config_error = True
+                    return
+                ring.enabled = True
+                ring.error = False
+                ring.sq_tail = ring.sq_head = ring.cq_tail = ring.cq_head = 0
+            else:
+                ring.enabled = False
+        elif offset == STATUS:
+            if data & RING_CONFIG_ERROR:
+                ring.config_error = False
+        elif offset == SQ_TAIL:
+            ring.sq_tail = data & POINTER_MASK
+        elif offset == CQ_HEAD:
+            ring.cq_head = data & POINTER_MASK
+
+    # Release
+
+    def release_refusal(self, context):
+        if context == 0:
+            return "context 0"
+        if any(ring.context == context for ring in self.rings):
+            return "bound to a ring"
+        if self.reset_sweep:
+            return "reset sweep running"
+        if self.release_sweep:
+            return "release sweep running"
+        return None
+
+    def _release(self, context):
+        reason = self.release_refusal(context)
+        self.log.append(f"release {context}: {reason or 'accepted'}")
+        if reason:
+            self.error |= ERROR_RELEASE_REFUSED
+            return
+        self.release_context = context
+        self.release_sweep = True
+        self.keymem.release(context)
+
+    # Dispatch
+
+    def advance(self):
+        if self.reset_sweep:
+            return
+        while True:
+            ready = [r for r in range(RINGS) if self.rings[r].can_fetch()]
+            if not ready:
+                return
+            ring_index = min(ready, key=lambda r: (r - self.round_robin) % RINGS)
+            self.round_robin = (ring_index + 1) % RINGS
+            self._fetch_and_run(ring_index)
+
+    def _fetch_and_run(self, ring_index):
+        ring = self.rings[ring_index]
+        entry = ring.sq_head % ring.entries()
+        address = ring.sq_base + 64 * entry
+        if self.hostmem.error_at(address, 64):
+            raise AmbiguousTest("descriptor read error is not modelled")
+        descriptor = Descriptor.decode(self.hostmem.read(address, 64))
+        ring.sq_head = (ring.sq_head + 1) & POINTER_MASK
+        reason = descriptor.error()
+        if reason:
+            self._check_order(JobRecord(ring_index, valid=False))
+            record = Completion(descriptor.job_tag, STATUS_DESC_ERROR, cycles_known=True)
+            self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: DESC_ERROR ({reason})")
+        else:
+            outcome = self.core.run(descriptor, ring.context)
+            self._check_order(JobRecord(ring_index, valid=True, key_ranges=outcome.key_ranges))
+            record = Completion(descriptor.job_tag, outcome.status, index=outcome.index,
+                                core=0, fault_count=outcome.fault_count,
+                                fault_line=outcome.fault_line,
+                                fault_line_valid=outcome.fault_line_valid,
+                                core_known=self.cores == 1,
+                                fault_line_known=outcome.fault_line_known)
+            self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: status "
+                            f"{outcome.status} index {outcome.index} faults {outcome.fault_count}")
+            for step in outcome.executed:
+                self.log.append(f"    {step[0]:3d} {step[1]} {step[2]}".rstrip())
+        record.phase = 1 if ((ring.cq_tail >> ring.size) & 1) == 0 else 0
+        address = ring.cq_base + 32 * (ring.cq_tail % ring.entries())
+        if self.hostmem.error_at(address, 32):
+            raise AmbiguousTest("completion write error is not modelled")
+        self.hostmem.write(address, record.encode(), record.mask())
+        self.completions.append((ring_index, record))
+        ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
+        self.irq_status |= 1 << ring_index
+
+    def _check_order(self, job):
+        """Refuse tests whose outcome would depend on timing."""
+        for other in self.in_flight:
+            if other.ring == job.ring:
+                if self.cores > 1 and other.valid:
+                    raise AmbiguousTest("two jobs of one ring in flight on several cores")
+                if other.valid and not job.valid:
+                    raise AmbiguousTest("a descriptor error may complete ahead of a running job")
+            else:
+                for low, high, is_write in job.key_ranges:
+                    for other_low, other_high, other_write in other.key_ranges:
+                        if (is_write or other_write) and low <= other_high and other_low <= high:
+                            raise AmbiguousTest("jobs of two rings share key lines")
+        self.in_flight.append(job)

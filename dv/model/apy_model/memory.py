@@ -1,0 +1,132 @@
+"""Host memory image and tagged key memory."""
+
+import numpy as np
+
+from .isa import BEAT_BYTES, KEY_LINES
+
+ADDRESS_MASK = (1 << 64) - 1
+FULL_BEAT_MASK = b"\xff" * BEAT_BYTES
+
+
+class AmbiguousTest(Exception):
+    """The specification leaves the outcome of this test free."""
+
+
+class HostMemory:
+    """Sparse byte-addressed memory in 32-byte beats.
+
+    The initial image is what the testbench loads. Every write by the block
+    is logged as an expected write beat with its compare mask. Host software
+    cannot write memory once a test runs, so placing data where the block has
+    already written is refused.
+    """
+
+    def __init__(self):
+        self.beats = {}
+        self.initial = {}
+        self.placed = {}
+        self.written_epoch = {}
+        self.epoch = 0
+        self.errors = []
+        self.writes = []
+
+    # Test set-up
+
+    def place(self, address, data):
+        data = bytes(data)
+        for beat, start, chunk in self._split(address, len(data)):
+            if beat in self.written_epoch:
+                raise AmbiguousTest(f"initial data at {beat:#x} after the block wrote it")
+            size = chunk.stop - chunk.start
+            image = bytearray(self.initial.get(beat, bytes(BEAT_BYTES)))
+            placed = self.placed.get(beat, 0)
+            for byte in range(start, start + size):
+                value = data[chunk.start + byte - start]
+                if placed >> byte & 1 and image[byte] != value:
+                    raise ValueError(f"conflicting initial data at {beat + byte:#x}")
+                image[byte] = value
+                placed |= 1 << byte
+            self.placed[beat] = placed
+            self.initial[beat] = image
+            self.beats[beat] = bytearray(image)
+
+    def add_error(self, low, high, response):
+        if response not in (2, 3):
+            raise ValueError("error response must be 2 or 3")
+        self.errors.append((low, high, response))
+
+    # Block side
+
+    def error_at(self, address, length):
+        for low, high, response in self.errors:
+            if address <= high and address + length - 1 >= low:
+                return response
+        return 0
+
+    def read(self, address, length):
+        out = bytearray(length)
+        for beat, start, chunk in self._split(address, length):
+            epoch = self.written_epoch.get(beat)
+            if epoch is not None and epoch != self.epoch:
+                raise AmbiguousTest(f"read of {beat:#x}, written before a reset")
+            data = self.beats.get(beat, bytes(BEAT_BYTES))
+            out[chunk] = data[start:start + (chunk.stop - chunk.start)]
+        return bytes(out)
+
+    def write(self, address, data, mask=FULL_BEAT_MASK):
+        data = bytes(data)
+        if address % BEAT_BYTES or len(data) % BEAT_BYTES:
+            raise ValueError("block writes are whole beats")
+        for index in range(0, len(data), BEAT_BYTES):
+            beat = (address + index) & ADDRESS_MASK
+            if self.error_at(beat, BEAT_BYTES):
+                raise AmbiguousTest(f"write to an error range at {beat:#x}")
+            chunk = data[index:index + BEAT_BYTES]
+            self.beats[beat] = bytearray(chunk)
+            self.written_epoch[beat] = self.epoch
+            self.writes.append((beat, chunk, bytes(mask)))
+
+    def reset(self):
+        self.epoch += 1
+
+    @staticmethod
+    def _split(address, length):
+        position = 0
+        while position < length:
+            current = (address + position) & ADDRESS_MASK
+            beat = current - current % BEAT_BYTES
+            start = current - beat
+            size = min(BEAT_BYTES - start, length - position)
+            yield beat, start, slice(position, position + size)
+            position += size
+
+
+class KeyMemory:
+    """4,096 lines of sixteen 32-bit words, each with an owner context."""
+
+    WORDS_PER_LINE = 16
+
+    def __init__(self):
+        self.data = np.zeros((KEY_LINES, self.WORDS_PER_LINE), dtype=np.uint64)
+        self.tags = np.zeros(KEY_LINES, dtype=np.int64)
+
+    def reset(self):
+        self.data[:] = 0
+        self.tags[:] = 0
+
+    def read(self, line, context):
+        if self.tags[line] != context:
+            return np.zeros(self.WORDS_PER_LINE, dtype=np.uint64), True
+        return self.data[line].copy(), False
+
+    def write(self, line, words, context):
+        if self.tags[line] not in (0, context):
+            return True
+        self.data[line] = np.asarray(words, dtype=np.uint64)
+        self.tags[line] = context
+        return False
+
+    def release(self, context):
+        owned = self.tags == context
+        self.data[owned] = 0
+        self.tags[owned] = 0

@@ -1,0 +1,307 @@
+"""Test builder: drives the block model and records the testbench's vectors."""
+
+import os
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import arith
+from .block import (CONTEXT, CONTROL, CQ_BASE_HI, CQ_BASE_LO, CQ_HEAD, CQ_TAIL,
+                    REG_CONFIG, REG_ID, REG_RELEASE, REG_STATUS, RING_ENABLED,
+                    RING_IDLE, SIZE, SQ_BASE_HI, SQ_BASE_LO, SQ_HEAD, SQ_TAIL, STATUS,
+                    STATUS_RELEASE_BUSY, STATUS_RESET_SWEEP_BUSY, Block, ring_register)
+from .isa import (OP_BASEMUL, OP_HLOAD, OP_HSTORE, OP_INTT, OP_KEYLOAD,
+                  OP_KEYSTORE, OP_KLOAD, OP_KSTORE, OP_NTT, OP_PADD, OP_PMUL,
+                  OP_PSUB, Descriptor, program_bytes, words_to_bytes)
+
+DEFAULT_BASE = 0x1000_0000
+SWEEP_TIMEOUT = 2000
+# Word placed after the last instruction of a program, to catch a fetch
+# that runs past the program length.
+PAD_INSTRUCTION = 0xFF
+
+
+@dataclass
+class Job:
+    descriptor: Descriptor
+    n: int
+    q: int
+    psi: int
+    program: list
+
+    @property
+    def buffers(self):
+        return self.descriptor.buffers
+
+
+def estimate_cycles(descriptor, program, lanes):
+    """Rough job length in cycles, only for time-outs and the watchdog."""
+    n = 1 << descriptor.log2n
+    total = 1500
+    for instruction in program:
+        op = instruction.opcode
+        if op in (OP_NTT, OP_INTT):
+            total += (descriptor.layers + 1) * (n // (2 * lanes) + 40)
+        elif op in (OP_PMUL, OP_PADD, OP_PSUB):
+            total += n // lanes + 40
+        elif op == OP_BASEMUL:
+            total += 3 * n // lanes + 80
+        elif op in (OP_HLOAD, OP_HSTORE, OP_KLOAD, OP_KSTORE):
+            total += n // 2 + 400
+        elif op in (OP_KEYLOAD, OP_KEYSTORE):
+            total += n // 4 + 400
+    return total
+
+
+class Scenario:
+    def __init__(self, name, seed, cores=1, lanes=2, base=DEFAULT_BASE):
+        self.name = name
+        self.seed = seed
+        self.cores = cores
+        self.lanes = lanes
+        self.rng = np.random.default_rng(seed)
+        self.block = Block(cores=cores, lanes=lanes)
+        self.memory = self.block.hostmem
+        self.commands = []
+        self.notes = []
+        self.next_free = base
+        self.submitted = [0] * 8
+        self.queue_base = [None] * 8
+        self.queue_size = [0] * 8
+        self.pending_cycles = [0] * 8
+        self.budget = 10000
+        self.next_tag = int(self.rng.integers(1, 1 << 24)) << 8
+        self.comment(f"test {name}, seed {seed}, cores {cores}, lanes {lanes}")
+        self.check_identity()
+        self.wait_reset_sweep()
+
+    # Script commands
+
+    def comment(self, text):
+        self.commands.append(f"# {text}")
+
+    def write(self, address, data):
+        self.commands.append(f"W {address:03x} {data & 0xFFFFFFFF:08x}")
+        self.budget += 200
+        self.block.write(address, data)
+
+    def read(self, address, mask=0xFFFFFFFF, expect=None):
+        value = self.block.read(address) & mask if expect is None else expect
+        self.commands.append(f"R {address:03x} {value:08x} {mask:08x}")
+        self.budget += 200
+        return value
+
+    def poll(self, address, expect, mask, timeout):
+        self.commands.append(f"P {address:03x} {expect & mask:08x} {mask:08x} {timeout}")
+        self.budget += timeout
+
+    def idle(self, cycles):
+        self.commands.append(f"D {cycles}")
+        self.budget += cycles
+
+    def wait_irq(self, timeout=None):
+        timeout = timeout or self._timeout_all()
+        self.commands.append(f"I {timeout}")
+        self.budget += timeout
+        self.block.settle()
+        if not self.block.irq_status & self.block.irq_enable:
+            raise ValueError("waiting for an interrupt that the model never raises")
+
+    def reset(self):
+        self.comment("reset")
+        self.commands.append("X")
+        self.budget += 200
+        self.block.reset()
+        self.submitted = [0] * 8
+        self.pending_cycles = [0] * 8
+        self.check_identity()
+
+    def check_identity(self):
+        self.read(REG_ID)
+        self.read(REG_CONFIG)
+
+    def wait_reset_sweep(self):
+        self.poll(REG_STATUS, 0, STATUS_RESET_SWEEP_BUSY, SWEEP_TIMEOUT)
+        self.block.settle()
+
+    def wait_release(self):
+        self.poll(REG_STATUS, 0, STATUS_RELEASE_BUSY, SWEEP_TIMEOUT)
+        self.block.settle()
+
+    # Host memory
+
+    def allocate(self, size, align=4096, skew=0):
+        address = -(-self.next_free // align) * align + skew
+        self.next_free = address + size
+        return address
+
+    def place_words(self, address, words):
+        self.memory.place(address, words_to_bytes(words))
+
+    def place_bytes(self, address, data):
+        self.memory.place(address, data)
+
+    def error_range(self, low, high, response=2):
+        self.memory.add_error(low, high, response)
+
+    def residues(self, n, q, pattern="random"):
+        if pattern == "random":
+            return self.rng.integers(0, q, n, dtype=np.uint64)
+        if pattern == "zero":
+            return np.zeros(n, dtype=np.uint64)
+        if pattern == "max":
+            return np.full(n, q - 1, dtype=np.uint64)
+        if pattern == "extremes":
+            return self.rng.choice(np.array([0, 1, q - 2, q - 1], dtype=np.uint64), n)
+        raise ValueError(pattern)
+
+    def random_words(self, count):
+        return self.rng.integers(0, 1 << 32, count, dtype=np.uint64)
+
+    # Jobs
+
+    def prime(self, two_adicity, min_bits=12, max_bits=31):
+        return arith.ntt_prime(self.rng, two_adicity, min_bits, max_bits)
+
+    def job(self, log2n, program, q=None, layers=None, psi=None, scale=None, tag=None,
+            buffers=None, buffer_bytes=None, buffer_skew=0, seed_addr=None, prog_addr=None,
+            scale_r_power=2, **fields):
+        """Build a job: seeds and program go into host memory, buffers are allocated.
+
+        The default f is 2^-L * R^2, which leaves INTT of a PMUL or BASEMUL
+        result without Montgomery factor.
+        """
+        n = 1 << log2n
+        layers = log2n if layers is None else layers
+        q = self.prime(layers + 1) if q is None else q
+        order = 1 << (layers + 1)
+        if psi is None and q >= 5 and q % 2 and (q - 1) % order == 0:
+            psi = arith.root_of_unity(q, order, self.rng)
+        filler = self.rng.integers(0, q, 128, dtype=np.uint64)
+        if psi is None:
+            table_a, table_b = filler[:64], filler[64:]
+        else:
+            table_a, table_b = arith.make_seeds(q, psi, layers, filler)
+        if scale is None:
+            scale = arith.scale_for_inverse(q, layers, scale_r_power) if q % 2 else 0
+
+        if seed_addr is None:
+            seed_addr = self.allocate(512, align=32)
+            self.place_words(seed_addr, np.concatenate([table_a, table_b]))
+        image = program_bytes(program, PAD_INSTRUCTION)
+        if prog_addr is None:
+            prog_addr = self.allocate(len(image), align=32)
+        self.place_bytes(prog_addr, image)
+
+        if buffers is None:
+            size = buffer_bytes or 16 * n
+            buffers = [self.allocate(size, skew=buffer_skew) for _ in range(3)]
+        if tag is None:
+            tag = self.next_tag
+            self.next_tag += 1
+        descriptor = Descriptor(job_tag=tag, log2n=log2n, layers=layers,
+                                prog_len=len(program), prog_addr=prog_addr, q=q,
+                                qinv=arith.q_negated_inverse(q) if q % 2 else 0,
+                                scale=scale, seed_addr=seed_addr, buffers=list(buffers))
+        for name, value in fields.items():
+            setattr(descriptor, name, value)
+        return Job(descriptor, n, q, psi, list(program))
+
+    # Rings
+
+    def setup_ring(self, ring, context, size=4, sq_base=None, cq_base=None, enable=True):
+        if sq_base is None:
+            sq_base = self.allocate(64 << size, align=4096)
+        if cq_base is None:
+            cq_base = self.allocate(32 << size, align=4096)
+        self.comment(f"ring {ring}: context {context}, {1 << size} entries")
+        self.write(ring_register(ring, SQ_BASE_LO), sq_base & 0xFFFFFFFF)
+        self.write(ring_register(ring, SQ_BASE_HI), sq_base >> 32)
+        self.write(ring_register(ring, CQ_BASE_LO), cq_base & 0xFFFFFFFF)
+        self.write(ring_register(ring, CQ_BASE_HI), cq_base >> 32)
+        self.write(ring_register(ring, SIZE), size)
+        self.write(ring_register(ring, CONTEXT), context)
+        self.queue_base[ring] = sq_base
+        self.queue_size[ring] = size
+        if enable:
+            self.enable_ring(ring)
+
+    def enable_ring(self, ring):
+        self.write(ring_register(ring, CONTROL), 1)
+        self.read(ring_register(ring, STATUS), 0x1F)
+        self.submitted[ring] = 0
+
+    def disable_ring(self, ring):
+        self.write(ring_register(ring, CONTROL), 0)
+        self.poll(ring_register(ring, STATUS), RING_IDLE, RING_ENABLED | RING_IDLE,
+                  self._timeout(ring))
+        self.block.settle()
+
+    def submit(self, ring, jobs):
+        entries = 1 << self.queue_size[ring]
+        for job in jobs:
+            entry = self.submitted[ring] % entries
+            self.place_bytes(self.queue_base[ring] + 64 * entry, job.descriptor.encode())
+            self.submitted[ring] += 1
+            self.pending_cycles[ring] += estimate_cycles(job.descriptor, job.program, self.lanes)
+            self.comment(f"ring {ring} entry {entry}: job {job.descriptor.job_tag:#x}, "
+                         f"N {job.n}, L {job.descriptor.layers}, q {job.q}")
+        self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
+
+    def consume(self, ring, count):
+        self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
+
+    def wait(self, ring, check_status=True):
+        """Wait until the ring's completions stop, then check its pointers."""
+        timeout = self._timeout(ring)
+        self.block.settle()
+        tail = self.block.read(ring_register(ring, CQ_TAIL))
+        self.poll(ring_register(ring, CQ_TAIL), tail, 0xFFFF, timeout)
+        self.block.waited_for(ring)
+        self.pending_cycles[ring] = 0
+        if check_status:
+            self.read(ring_register(ring, SQ_TAIL), 0xFFFF)
+            self.read(ring_register(ring, SQ_HEAD), 0xFFFF)
+            self.poll(ring_register(ring, STATUS), self.block.read(ring_register(ring, STATUS)),
+                      0x1F, 1000)
+
+    def release(self, context):
+        self.write(REG_RELEASE, context)
+
+    def _timeout(self, ring):
+        return 4 * self.pending_cycles[ring] + 20000
+
+    def _timeout_all(self):
+        return 4 * sum(self.pending_cycles) + 20000
+
+    # Output
+
+    def max_cycles(self):
+        return self.budget + 20000
+
+    def write_vectors(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "mem_init.hex"), "w") as out:
+            for address in sorted(self.memory.initial):
+                data = int.from_bytes(self.memory.initial[address], "little")
+                out.write(f"{address:016x} {data:064x}\n")
+        with open(os.path.join(folder, "regs.txt"), "w") as out:
+            out.write("\n".join(self.commands) + "\n")
+        with open(os.path.join(folder, "expect_writes.txt"), "w") as out:
+            for address, data, mask in self.memory.writes:
+                out.write(f"{address:016x} {int.from_bytes(data, 'little'):064x} "
+                          f"{int.from_bytes(mask, 'little'):064x}\n")
+        with open(os.path.join(folder, "errors.txt"), "w") as out:
+            for low, high, response in self.memory.errors:
+                out.write(f"{low:016x} {high:016x} {response}\n")
+        with open(os.path.join(folder, "meta.txt"), "w") as out:
+            out.write(f"cores {self.cores}\nlanes {self.lanes}\n"
+                      f"max_cycles {self.max_cycles()}\nseed {self.seed}\n")
+        with open(os.path.join(folder, "model_log.txt"), "w") as out:
+            out.write("\n".join(self.notes + self.block.log) + "\n")
+
+    def summary(self):
+        jobs = len(self.block.completions)
+        return (f"{self.name}: {jobs} jobs, {len(self.memory.writes)} write beats, "
+                f"max_cycles {self.max_cycles()}")
+

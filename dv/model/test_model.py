@@ -1,0 +1,404 @@
+#!/usr/bin/env python3
+"""Checks of the reference model against galois and against first principles.
+
+Runs under pytest or alone: python3 dv/model/test_model.py
+"""
+
+import os
+import struct
+import sys
+import tempfile
+import time
+
+import galois
+import numpy as np
+
+MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, MODEL_DIR)
+
+from apy_model import AmbiguousTest, Block, OperandError, arith  # noqa: E402
+from apy_model.core import illegal_reason  # noqa: E402
+from apy_model.isa import (BASEMUL, HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD,  # noqa: E402
+                           KSTORE, NTT, PADD, RAW, Completion, Descriptor,
+                           Instruction)
+from apy_model.memory import KeyMemory  # noqa: E402
+
+import gen_vectors  # noqa: E402
+
+Q_MAX = arith.largest_ntt_prime(13)
+# (q, log2 N) with 2N dividing q - 1, so the transform is complete
+COMPLETE_CASES = [
+    (7681, 6),
+    (7681, 8),
+    (12289, 8),
+    (12289, 10),
+    (8380417, 10),
+    (8380417, 12),
+    (Q_MAX, 6),
+    (Q_MAX, 12),
+]
+# galois's own transform is slow at N = 4,096, so it sees that size once
+GALOIS_CASES = [case for case in COMPLETE_CASES if case != (8380417, 12)]
+KYBER_Q = 3329
+
+
+def field(q):
+    # The pure-Python back end avoids a JIT compile per modulus.
+    return galois.GF(q, verify=False, compile="python-calculate")
+
+
+def galois_root(q, n):
+    """psi with psi^2 equal to the root galois.ntt uses for size n."""
+    gf = field(q)
+    unit = gf(np.eye(1, n, 1, dtype=np.int64)[0])
+    omega = galois.ntt(unit)[1:2]
+    psi = np.sqrt(omega)
+    assert psi ** 2 == omega
+    return int(psi[0])
+
+
+def negacyclic_reference(a, b, q):
+    """Schoolbook product mod X^N + 1, without the model's code."""
+    n = len(a)
+    a = np.asarray(a, dtype=np.uint64)
+    b = np.asarray(b, dtype=np.uint64)
+    total = np.zeros(2 * n, dtype=np.uint64)
+    for i in range(n):
+        total[i:i + n] = (total[i:i + n] + (a[i] * b) % np.uint64(q)) % np.uint64(q)
+    return (total[:n] + np.uint64(q) - total[n:]) % np.uint64(q)
+
+
+def random_residues(rng, n, q):
+    x = rng.integers(0, q, n, dtype=np.uint64)
+    x[:2] = [0, q - 1]
+    return x
+
+
+# Arithmetic
+
+def test_mont_matches_redc_and_definition():
+    rng = np.random.default_rng(1)
+    for q in (3, 5, 3329, 7681, 8380417, Q_MAX, (1 << 31) - 1):
+        x = random_residues(rng, 2000, q)
+        y = random_residues(rng, 2000, q)[::-1].copy()
+        expect = np.array([int(a) * int(b) * pow(1 << 32, -1, q) % q for a, b in zip(x, y)],
+                          dtype=np.uint64)
+        assert np.array_equal(arith.mont(x, y, q), expect)
+        assert np.array_equal(arith.mont_redc(x, y, q), expect)
+        assert (arith.mont(x, y, q) < q).all()
+
+
+def test_operands_outside_range_are_refused():
+    try:
+        arith.padd([7681], [0], 7681)
+    except OperandError:
+        return
+    raise AssertionError("operand q accepted")
+
+
+def test_seed_rule_gives_table():
+    rng = np.random.default_rng(2)
+    for q in (8380417, Q_MAX):
+        for layers in range(5, 13):
+            psi = arith.root_of_unity(q, 1 << (layers + 1), rng)
+            filler = rng.integers(0, q, 128, dtype=np.uint64)
+            table_a, table_b = arith.make_seeds(q, psi, layers, filler)
+            zeta = arith.zeta_from_seeds(table_a, table_b, q, layers)
+            assert np.array_equal(zeta, arith.zeta_direct(q, psi, layers)), (q, layers)
+
+
+# Transforms against galois
+
+def model_zeta(q, psi, layers):
+    table_a, table_b = arith.make_seeds(q, psi, layers)
+    return arith.zeta_from_seeds(table_a, table_b, q, layers)
+
+
+def test_ntt_matches_galois():
+    rng = np.random.default_rng(3)
+    for q, log2n in GALOIS_CASES:
+        n = 1 << log2n
+        psi = galois_root(q, n)
+        gf = field(q)
+        x = random_residues(rng, n, q)
+        twisted = gf(x.astype(np.int64)) * gf(psi) ** np.arange(n)
+        expect = np.asarray(galois.ntt(twisted), dtype=np.uint64)
+        got = arith.ntt(x, model_zeta(q, psi, log2n), q, log2n)
+        order = arith.bit_reverse(np.arange(n), log2n)
+        assert np.array_equal(got[order], expect), (q, n)
+
+
+def test_incomplete_ntt_matches_galois():
+    # Pair p holds a mod (X^2 - gamma_p), gamma_p = zeta^(2 brv(p) + 1) for a
+    # primitive N-th root zeta, which is two twisted transforms of size N/2.
+    rng = np.random.default_rng(4)
+    for q, log2n in ((KYBER_Q, 8), (7681, 6), (Q_MAX, 10)):
+        n = 1 << log2n
+        layers = log2n - 1
+        half = n // 2
+        psi = galois_root(q, half)
+        gf = field(q)
+        x = random_residues(rng, n, q)
+        got = arith.ntt(x, model_zeta(q, psi, layers), q, layers)
+        order = arith.bit_reverse(np.arange(half), layers)
+        twist = gf(psi) ** np.arange(half)
+        for parity in (0, 1):
+            expect = np.asarray(galois.ntt(gf(x[parity::2].astype(np.int64)) * twist),
+                                dtype=np.uint64)
+            assert np.array_equal(got[parity::2][order], expect), (q, n, parity)
+
+
+def test_intt_inverts_ntt():
+    rng = np.random.default_rng(5)
+    for q, log2n in COMPLETE_CASES:
+        n = 1 << log2n
+        psi = arith.root_of_unity(q, 2 * n, rng)
+        zeta = model_zeta(q, psi, log2n)
+        x = random_residues(rng, n, q)
+        forward = arith.ntt(x, zeta, q, log2n)
+        # f in Montgomery form of N^-1, that is N^-1 * R
+        f = arith.scale_for_inverse(q, log2n, 1)
+        assert np.array_equal(arith.intt(forward, zeta, q, log2n, f), x), (q, n)
+        # N^-1 * R^2 leaves one factor R, which suits a PMUL result
+        f2 = arith.scale_for_inverse(q, log2n, 2)
+        expect = (x * np.uint64(arith.R % q)) % np.uint64(q)
+        assert np.array_equal(arith.intt(forward, zeta, q, log2n, f2), expect), (q, n)
+
+
+def test_pmul_of_transforms_is_negacyclic_product():
+    rng = np.random.default_rng(6)
+    for q, log2n in COMPLETE_CASES[:6] + [COMPLETE_CASES[6]]:
+        n = 1 << log2n
+        psi = arith.root_of_unity(q, 2 * n, rng)
+        zeta = model_zeta(q, psi, log2n)
+        a = random_residues(rng, n, q)
+        b = random_residues(rng, n, q)
+        product = arith.pmul(arith.ntt(a, zeta, q, log2n), arith.ntt(b, zeta, q, log2n), q)
+        got = arith.intt(product, zeta, q, log2n, arith.scale_for_inverse(q, log2n, 2))
+        assert np.array_equal(got, negacyclic_reference(a, b, q)), (q, n)
+
+    # Once through galois's polynomial arithmetic too
+    q, log2n = 7681, 6
+    n = 1 << log2n
+    gf = field(q)
+    psi = arith.root_of_unity(q, 2 * n, rng)
+    zeta = model_zeta(q, psi, log2n)
+    a = random_residues(rng, n, q)
+    b = random_residues(rng, n, q)
+    product = arith.pmul(arith.ntt(a, zeta, q, log2n), arith.ntt(b, zeta, q, log2n), q)
+    got = arith.intt(product, zeta, q, log2n, arith.scale_for_inverse(q, log2n, 2))
+    modulus = galois.Poly.Degrees([n, 0], field=gf)
+    reference = (galois.Poly(gf(a[::-1].astype(np.int64))) *
+                 galois.Poly(gf(b[::-1].astype(np.int64)))) % modulus
+    expect = np.zeros(n, dtype=np.uint64)
+    coefficients = np.asarray(reference.coeffs, dtype=np.uint64)[::-1]
+    expect[:coefficients.size] = coefficients
+    assert np.array_equal(got, expect)
+
+
+def test_basemul_is_negacyclic_product():
+    rng = np.random.default_rng(7)
+    cases = [(KYBER_Q, 8, 17), (7681, 6, None), (Q_MAX, 12, None)]
+    for q, log2n, psi in cases:
+        n = 1 << log2n
+        layers = log2n - 1
+        if psi is None:
+            psi = arith.root_of_unity(q, n, rng)
+        zeta = model_zeta(q, psi, layers)
+        a = random_residues(rng, n, q)
+        b = random_residues(rng, n, q)
+        product = arith.basemul(arith.ntt(a, zeta, q, layers), arith.ntt(b, zeta, q, layers),
+                                zeta, q, layers)
+        got = arith.intt(product, zeta, q, layers, arith.scale_for_inverse(q, layers, 2))
+        assert np.array_equal(got, negacyclic_reference(a, b, q)), (q, n)
+
+
+# Encodings
+
+def test_encodings_match_package_layout():
+    instruction = Instruction(0x12, d=1, a=2, b=3, buffer=2, line=0xABC, offset=0x89ABCDEF,
+                              ignored=0x5)
+    word = instruction.encode()
+    assert word == 0x89ABCDEF_5ABCB912
+    assert Instruction.decode(word) == instruction
+
+    descriptor = Descriptor(job_tag=0x11223344, log2n=10, layers=9, prog_len=256,
+                            prog_addr=0x1_0000_0020, q=12289, qinv=arith.q_negated_inverse(12289),
+                            scale=5, seed_addr=0x2_0000_0040, buffers=[1, 2, 3])
+    raw = descriptor.encode()
+    words = struct.unpack("<16I", raw)
+    assert words[1] == 10 | 9 << 8 | 256 << 16
+    assert words[3] == 1 and words[9] == 2
+    assert Descriptor.decode(raw) == descriptor
+    assert (12289 * descriptor.qinv) % (1 << 32) == (1 << 32) - 1
+
+    record = Completion(job_tag=7, status=1, index=200, core=5, phase=1, fault_count=9,
+                        fault_line=0xFED, fault_line_valid=1, cycles=1234)
+    words = struct.unpack("<8I", record.encode())
+    assert words == (7, 1 | 200 << 8 | 5 << 16 | 1 << 31, 9, 0xFED | 1 << 31, 1234, 0, 0, 0)
+    mask = struct.unpack("<8I", record.mask())
+    assert mask[4] == 0 and mask[1] == 0xFFFFFFFF
+
+
+def test_descriptor_checks():
+    good = Descriptor(job_tag=1, log2n=6, layers=6, prog_len=1, prog_addr=0x40, q=7681,
+                      qinv=0, scale=0, seed_addr=0x60)
+    assert good.error() is None
+    changes = [
+        dict(log2n=5, layers=5), dict(log2n=13, layers=13), dict(layers=4), dict(layers=7),
+        dict(q=7680), dict(q=1), dict(q=1 << 31 | 1), dict(prog_len=0), dict(prog_len=257),
+        dict(prog_addr=0x48), dict(seed_addr=0x70),
+    ]
+    for change in changes:
+        bad = Descriptor(**{**good.__dict__, **change})
+        assert bad.error() is not None, change
+    for change in (dict(layers=5), dict(q=3), dict(q=(1 << 31) - 1), dict(prog_len=256),
+                   dict(log2n=12, layers=11)):
+        assert Descriptor(**{**good.__dict__, **change}).error() is None, change
+
+
+def test_illegal_rules():
+    descriptor = Descriptor(job_tag=1, log2n=6, layers=6, prog_len=1, prog_addr=0, q=7681,
+                            qinv=0, scale=0, seed_addr=0, buffers=[0x1000, 0x2010, 0x3020])
+    incomplete = Descriptor(**{**descriptor.__dict__, "layers": 5})
+    none_written = [False] * 3
+    all_written = [True] * 3
+    refused = [
+        (RAW(0x07), all_written, descriptor),
+        (RAW(0x16), all_written, descriptor),
+        (NTT(3), all_written, descriptor),
+        (PADD(0, 3, 1), all_written, descriptor),
+        (HLOAD(0, 3), all_written, descriptor),
+        (HSTORE(3, 0), all_written, descriptor),
+        (KLOAD(0, 4093), all_written, descriptor),
+        (KEYSTORE(4093, 0), all_written, descriptor),
+        (HLOAD(0, 0, 8), all_written, descriptor),
+        (HLOAD(0, 1, 0), all_written, descriptor),
+        (KEYLOAD(0, 0, 32), all_written, descriptor),
+        (KEYLOAD(0, 2, 0), all_written, descriptor),
+        (BASEMUL(2, 0, 1), all_written, descriptor),
+        (BASEMUL(0, 0, 1), all_written, incomplete),
+        (BASEMUL(1, 0, 1), all_written, incomplete),
+        (NTT(0), none_written, descriptor),
+        (HSTORE(1, 0), [True, False, True], descriptor),
+        (KSTORE(2, 0), [True, True, False], descriptor),
+    ]
+    for instruction, written, job in refused:
+        assert illegal_reason(instruction, job, written), instruction
+    accepted = [
+        (KLOAD(0, 4092), none_written, descriptor),
+        (HLOAD(0, 1, 0x10), none_written, descriptor),
+        (KEYLOAD(0, 2, 0x20), none_written, descriptor),
+        (BASEMUL(2, 0, 1), all_written, incomplete),
+        (NTT(0, a=3, b=3, buffer=3), all_written, descriptor),
+        (KLOAD(0, 0, buffer=3, a=3), none_written, descriptor),
+        (HLOAD(0, 0, 0, a=3, b=3), none_written, descriptor),
+    ]
+    for instruction, written, job in accepted:
+        assert illegal_reason(instruction, job, written) is None, instruction
+
+
+def test_key_memory_tags():
+    memory = KeyMemory()
+    data = np.arange(16, dtype=np.uint64)
+    assert memory.read(5, 1)[1]
+    assert not memory.write(5, data, 1)
+    words, fault = memory.read(5, 1)
+    assert not fault and np.array_equal(words, data)
+    words, fault = memory.read(5, 2)
+    assert fault and not words.any()
+    assert memory.write(5, data + 1, 2)
+    assert np.array_equal(memory.read(5, 1)[0], data)
+    memory.release(1)
+    assert memory.read(5, 1)[1] and memory.tags[5] == 0 and not memory.data[5].any()
+    assert not memory.write(5, data, 2)
+
+
+def test_ring_flow_control_and_release():
+    block = Block()
+    block.settle()
+    base = 0x1000
+    block.write(0x100, base)
+    block.write(0x108, base + 0x1000)
+    block.write(0x110, 1)
+    block.write(0x114, 3)
+    block.write(0x118, 1)
+    assert block.read(0x11C) == 0x3
+    block.write(0x110, 2)
+    assert block.read(0x11C) & 0x8 and block.read(0x110) == 1
+    block.write(0x018, 3)
+    assert block.read(0x00C) == 1 and block.read(0x018) == 0
+    block.write(0x00C, 1)
+    block.write(0x018, 4)
+    assert block.read(0x00C) == 0 and block.read(0x018) == 4
+    block.write(0x018, 5)
+    assert block.read(0x00C) == 1
+    block.reset()
+    block.write(0x018, 6)
+    assert block.read(0x00C) == 1 and block.read(0x008) == 1
+
+
+def test_ambiguous_tests_are_refused():
+    block = Block(cores=2)
+    block.settle()
+    try:
+        block._check_order(type("Job", (), {"ring": 0, "valid": True, "key_ranges": []})())
+        block._check_order(type("Job", (), {"ring": 0, "valid": True, "key_ranges": []})())
+    except AmbiguousTest:
+        return
+    raise AssertionError("two jobs of one ring on two cores accepted")
+
+
+def test_every_case_builds():
+    with tempfile.TemporaryDirectory() as folder:
+        names = gen_vectors.case_files(gen_vectors.CASES_DIR)
+        assert names
+        for name in names:
+            scenario = gen_vectors.build_case(gen_vectors.CASES_DIR, name)
+            scenario.write_vectors(os.path.join(folder, name))
+            check_vector_folder(os.path.join(folder, name))
+
+
+def check_vector_folder(folder):
+    for line in open(os.path.join(folder, "mem_init.hex")):
+        address, data = line.split()
+        assert len(address) == 16 and len(data) == 64 and int(address, 16) % 32 == 0
+    for line in open(os.path.join(folder, "expect_writes.txt")):
+        address, data, mask = line.split()
+        assert len(address) == 16 and len(data) == 64 and len(mask) == 64
+        assert int(address, 16) % 32 == 0
+    shapes = {"W": 2, "R": 3, "P": 4, "I": 1, "D": 1, "X": 0}
+    for line in open(os.path.join(folder, "regs.txt")):
+        fields = line.split()
+        if not fields or fields[0] == "#":
+            continue
+        assert len(fields) == shapes[fields[0]] + 1, line
+        for text in fields[1:]:
+            int(text, 16)
+    meta = dict(line.split() for line in open(os.path.join(folder, "meta.txt")))
+    assert set(meta) == {"cores", "lanes", "max_cycles", "seed"}
+    for line in open(os.path.join(folder, "errors.txt")):
+        low, high, response = line.split()
+        assert int(low, 16) <= int(high, 16) and response in ("2", "3")
+
+
+def main():
+    tests = [(name, value) for name, value in sorted(globals().items())
+             if name.startswith("test_") and callable(value)]
+    passed = failed = 0
+    for name, function in tests:
+        start = time.time()
+        try:
+            function()
+        except Exception as error:  # report every failure, then go on
+            failed += 1
+            print(f"FAIL {name}: {type(error).__name__}: {error}")
+        else:
+            passed += 1
+            print(f"ok   {name} ({time.time() - start:.1f} s)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

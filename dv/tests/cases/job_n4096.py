@@ -1,0 +1,14 @@
+"""Mixed program at N = 4096: transfers, three transforms and pointwise operations."""
+
+from apy_model import programs
+
+SEED = 104
+CORES = 1
+LANES = 2
+
+
+def build(scenario):
+    scenario.setup_ring(0, context=1, size=2)
+    job = programs.mixed_job(scenario, 12)
+    scenario.submit(0, [job])
+    scenario.wait(0)
