@@ -95,11 +95,14 @@ Compare masks
 
 A completion record is compared in full except where the specification leaves
 a field open. The cycle count is masked (it is compared as zero for
-``DESC_ERROR``). The core field is masked when the build has more than one
-core. The first faulting line is masked when the first instruction that
-faulted met more than one foreign or free line, because the specification
-gives the lines in the order the block observed them. Its valid bit and the
-fault count are always compared.
+``DESC_ERROR``), and the core field is masked when the build has more than one
+core. The fault count, the first faulting line and its valid bit are always
+compared. The first faulting line is the lowest-numbered line that faulted in
+the earliest instruction with a fault.
+
+A completion whose write meets an error range is still an expected write beat,
+because the testbench checks every beat on the bus, but the model leaves host
+memory unchanged there.
 
 Outcomes the model refuses
 --------------------------
@@ -116,15 +119,17 @@ happens when
 * a bus error could race an instruction with a visible effect (a later
   independent store, or a store before the first transform of a job whose
   seeds fail),
-* a write, a ``KEYLOAD`` or a descriptor or completion transfer meets an
-  error range,
+* a buffer write or a ``KEYLOAD`` meets an error range,
 * host data is placed where the block has already written, or the block
   reads after a reset what it wrote before it.
 
 Host memory only changes by the block's own writes during a test, because
 the register script cannot write memory. A ring therefore gets fresh queue
 addresses whenever it is enabled again, and a reused queue entry must hold
-the same descriptor.
+the same descriptor. Where a test needs new contents at an address that a job
+reads, an earlier job stores them there, and the register script waits for
+its completion before it submits the reader (``seed_change`` does this for
+the seed tables).
 
 Checks of the model
 -------------------
@@ -157,19 +162,21 @@ seconds.
    * - every test case
      - builds and writes well-formed vectors
 
-Note that the specification's statement that f = N^-1 R^2 undoes a plain
-NTT does not follow from its own equations. The forward and inverse layers
-carry no Montgomery factor, so that f leaves x R. The tests use f = N^-1 R
-after a plain transform and N^-1 R^2 after PMUL or BASEMUL.
+The tests use f = 2^-L R after a plain transform and 2^-L R^2 after PMUL or
+BASEMUL. With L = log2 N this is the N^-1 R of the specification, and after an
+incomplete transform 2^-L takes the place of N^-1.
 
 What the model leaves out
 -------------------------
 
 The model has no notion of cycles, so it gives no cycle counts, utilization
-or latency, and it does not check that timing is independent of data. It
-does not model abort, descriptor-read and completion-write errors (ring
-``ERROR``), bus errors on writes or on ``KEYLOAD``, or the contents of
-``CORE_STATE``. Jobs of one ring that may run concurrently on several cores
+or latency, and it does not check that timing is independent of data. The
+``ct_a`` and ``ct_b`` pair only supplies the inputs for comparing cycle counts
+and bus traces. The model does not cover abort, bus errors on buffer writes or
+on ``KEYLOAD``, or ``CORE_STATE`` beyond zero for an idle core (bits 0 and 4)
+and for cores at or above ``CORES``. After a completion write error the completion bit of
+``IRQ_STATUS`` is not compared, because the specification does not say
+whether it rises. Jobs of one ring that may run concurrently on several cores
 are outside what the vector format can express, because the completion queue
 entry each one lands in depends on finish order.
 
@@ -233,13 +240,47 @@ Tests
    * - ``ring_config``
      - 1, 2
      - field widths, unmapped addresses, refused enables and configuration
-       writes, pointer clearing
+       writes, ENABLE written again to an enabled ring, writes to read-only
+       registers, ``CORE_STATE`` past ``CORES``, pointer clearing
+   * - ``ring_bus_error``
+     - 1, 2
+     - DECERR on a descriptor beat and SLVERR on a completion write: ring
+       ``ERROR``, interrupt error bit, ``SQ_HEAD`` held or ``CQ_TAIL``
+       advanced, no further fetch, another ring unaffected, recovery by
+       enabling again
    * - ``irq``
      - 1, 2
      - completion interrupt, a masked ring, W1C clearing
    * - ``bus_error``
      - 1, 2
      - SLVERR on a buffer and a program beat, DECERR on seeds
+   * - ``buffer_order``
+     - 1, 2
+     - HLOAD after HSTORE to the same buffer and offset, after a partly
+       overlapping HSTORE, and after KEYSTORE, at N = 256 and 1,024 over
+       stale data (the testbench delays write responses)
+   * - ``seed_change``
+     - 1, 2
+     - one seed address and q for three transforms, the seeds rewritten
+       between them by a job's HSTORE and by KEYSTORE
+   * - ``key_misaligned``
+     - 1, 2
+     - KEYLOAD and KEYSTORE 32 but not 64-byte aligned, across 4 KiB, with
+       stores before that finish and key writes after that must not happen
+   * - ``layers_alternate``
+     - 1, 2
+     - N = 256 with L = 8, 7 (BASEMUL) and 8 on one seed address, then
+       N = 1,024 with L = 10 and N = 4,096 with L = 12 on another, one q
+   * - ``ct_a``, ``ct_b``
+     - 1, 2
+     - identical descriptors, programs, key lines and addresses with other
+       coefficients, seeds and keys, for the constant-time comparison
+
+The tests ``ct_a`` and ``ct_b`` share their seed, so the testbench draws the
+same response timing for both, and their register scripts differ only in the
+first comment line. Every address, burst and register access is the same, so
+their completion cycle counts and the address and handshake trace of the
+manager port must match cycle for cycle. Only data differs.
 
 Two tests rely on the testbench as well as on the block. ``release`` writes
 ``RELEASE`` in the third register access after a reset and expects a refusal,

@@ -16,7 +16,7 @@ import numpy as np
 MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, MODEL_DIR)
 
-from apy_model import AmbiguousTest, Block, OperandError, arith  # noqa: E402
+from apy_model import AmbiguousTest, Block, OperandError, Scenario, arith  # noqa: E402
 from apy_model.core import illegal_reason  # noqa: E402
 from apy_model.isa import (BASEMUL, HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD,  # noqa: E402
                            KSTORE, NTT, PADD, RAW, Completion, Descriptor,
@@ -336,6 +336,73 @@ def test_ring_flow_control_and_release():
     block.reset()
     block.write(0x018, 6)
     assert block.read(0x00C) == 1 and block.read(0x008) == 1
+
+
+def test_first_fault_line_is_lowest_of_earliest_instruction():
+    scenario = Scenario("fault_line", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    job = scenario.job(6, [KLOAD(0, 4), KLOAD(1, 0), KSTORE(1, 8)], q=7681)
+    scenario.block.keymem.tags[:12] = 1
+    scenario.block.keymem.tags[[6, 5, 9, 1]] = 3
+    scenario.submit(0, [job])
+    record = scenario.block.completions[-1][1]
+    assert (record.fault_count, record.fault_line, record.fault_line_valid) == (4, 5, 1)
+    mask = struct.unpack("<8I", record.mask())
+    assert mask[3] == 0xFFFFFFFF and mask[4] == 0
+
+
+def ring_block():
+    block = Block()
+    block.settle()
+    block.write(0x100, 0x1000)
+    block.write(0x108, 0x2000)
+    block.write(0x110, 2)
+    block.write(0x114, 3)
+    block.write(0x118, 1)
+    return block
+
+
+def test_enable_again_and_read_only_writes_change_nothing():
+    block = ring_block()
+    block.write(0x120, 2)
+    block.write(0x12C, 1)
+    status = block.read(0x11C)
+    pointers = [block.read(0x120 + 4 * k) for k in range(4)]
+    assert pointers == [2, 2, 2, 1]
+    block.write(0x118, 1)
+    assert block.read(0x11C) == status and not status & 0x8
+    assert [block.read(0x120 + 4 * k) for k in range(4)] == pointers
+    for address in (0x000, 0x004, 0x008, 0x124, 0x128, 0x300, 0x304, 0x33C):
+        before = block.read(address)
+        block.write(address, 0xFFFFFFFF)
+        assert block.read(address) == before, hex(address)
+    block.rings[0].error = True
+    block.write(0x11C, 0x1F)
+    assert block.read(0x11C) & 0x4
+
+
+def test_ring_bus_errors():
+    block = ring_block()
+    block.hostmem.add_error(0x1000 + 64, 0x1000 + 127, 3)
+    block.write(0x120, 3)
+    # Entry 0 holds a zero descriptor, so it completes DESC_ERROR
+    assert (block.read(0x124), block.read(0x128)) == (1, 1)
+    assert block.read(0x11C) & 0x4 and block.read(0x010) == (1 | 1 << 8)
+    block.write(0x120, 4)
+    assert block.read(0x124) == 1
+
+    block = ring_block()
+    block.hostmem.add_error(0x2000 + 32, 0x2000 + 63, 2)
+    block.write(0x120, 1)
+    assert not block.read(0x11C) & 0x4
+    block.write(0x120, 3)
+    assert (block.read(0x124), block.read(0x128)) == (2, 2)
+    assert block.read(0x11C) & 0x4 and block.read(0x010) & 1 << 8
+    assert [address for address, _, _ in block.hostmem.writes] == [0x2000, 0x2020]
+    assert 0x2020 not in block.hostmem.beats
+    block.write(0x118, 0)
+    block.write(0x118, 1)
+    assert not block.read(0x11C) & 0x4
 
 
 def test_ambiguous_tests_are_refused():

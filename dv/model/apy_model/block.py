@@ -214,7 +214,7 @@ class Block:
                 raise AmbiguousTest("abort is not modelled")
             if data & 1:
                 if ring.enabled:
-                    raise AmbiguousTest("setting ENABLE on an enabled ring")
+                    return
                 if not ring.idle() or not 1 <= ring.size <= 12 or ring.context == 0:
                     ring.config_error = True
                     return
@@ -272,7 +272,9 @@ class Block:
         entry = ring.sq_head % ring.entries()
         address = ring.sq_base + 64 * entry
         if self.hostmem.error_at(address, 64):
-            raise AmbiguousTest("descriptor read error is not modelled")
+            self.log.append(f"ring {ring_index} entry {entry}: descriptor read error")
+            self._ring_error(ring_index)
+            return
         descriptor = Descriptor.decode(self.hostmem.read(address, 64))
         ring.sq_head = (ring.sq_head + 1) & POINTER_MASK
         reason = descriptor.error()
@@ -287,20 +289,25 @@ class Block:
                                 core=0, fault_count=outcome.fault_count,
                                 fault_line=outcome.fault_line,
                                 fault_line_valid=outcome.fault_line_valid,
-                                core_known=self.cores == 1,
-                                fault_line_known=outcome.fault_line_known)
+                                core_known=self.cores == 1)
             self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: status "
                             f"{outcome.status} index {outcome.index} faults {outcome.fault_count}")
             for step in outcome.executed:
                 self.log.append(f"    {step[0]:3d} {step[1]} {step[2]}".rstrip())
         record.phase = 1 if ((ring.cq_tail >> ring.size) & 1) == 0 else 0
         address = ring.cq_base + 32 * (ring.cq_tail % ring.entries())
-        if self.hostmem.error_at(address, 32):
-            raise AmbiguousTest("completion write error is not modelled")
-        self.hostmem.write(address, record.encode(), record.mask())
+        failed = self.hostmem.write(address, record.encode(), record.mask(), error_allowed=True)
         self.completions.append((ring_index, record))
         ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
         self.irq_status |= 1 << ring_index
+        if failed:
+            index = (ring.cq_tail - 1) & POINTER_MASK
+            self.log.append(f"ring {ring_index} completion {index}: write error")
+            self._ring_error(ring_index)
+
+    def _ring_error(self, ring_index):
+        self.rings[ring_index].error = True
+        self.irq_status |= 1 << (RINGS + ring_index)
 
     def _check_order(self, job):
         """Refuse tests whose outcome would depend on timing."""

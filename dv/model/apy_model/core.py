@@ -64,7 +64,6 @@ class JobOutcome:
     fault_count: int = 0
     fault_line: int = 0
     fault_line_valid: int = 0
-    fault_line_known: bool = True
     key_ranges: list = field(default_factory=list)
     executed: list = field(default_factory=list)
 
@@ -266,9 +265,7 @@ class Core:
 
         if first_fault_lines is not None:
             outcome.fault_line_valid = 1
-            outcome.fault_line = first_fault_lines[0]
-            # Lines of one instruction may be observed in any order.
-            outcome.fault_line_known = len(first_fault_lines) == 1
+            outcome.fault_line = min(first_fault_lines)
         return outcome
 
     def _quiet_prefix(self, program, stop, descriptor, what):

@@ -221,7 +221,6 @@ class Completion:
     fault_line_valid: int = 0
     cycles: int = 0
     core_known: bool = True
-    fault_line_known: bool = True
     cycles_known: bool = False
 
     def encode(self):
@@ -237,8 +236,6 @@ class Completion:
         masks = [0xFFFFFFFF] * 8
         if not self.core_known:
             masks[1] &= ~(0xFF << 16) & 0xFFFFFFFF
-        if not self.fault_line_known:
-            masks[3] &= ~0xFFF & 0xFFFFFFFF
         if not self.cycles_known:
             masks[4] = 0
         return struct.pack("<8I", *masks)

@@ -73,18 +73,29 @@ class HostMemory:
             out[chunk] = data[start:start + (chunk.stop - chunk.start)]
         return bytes(out)
 
-    def write(self, address, data, mask=FULL_BEAT_MASK):
+    def write(self, address, data, mask=FULL_BEAT_MASK, error_allowed=False):
+        """Log the write beats and return the first error response met, or 0.
+
+        A beat that meets an error range is still expected on the bus, but
+        memory keeps its old contents.
+        """
         data = bytes(data)
         if address % BEAT_BYTES or len(data) % BEAT_BYTES:
             raise ValueError("block writes are whole beats")
+        first_error = 0
         for index in range(0, len(data), BEAT_BYTES):
             beat = (address + index) & ADDRESS_MASK
-            if self.error_at(beat, BEAT_BYTES):
-                raise AmbiguousTest(f"write to an error range at {beat:#x}")
             chunk = data[index:index + BEAT_BYTES]
+            self.writes.append((beat, chunk, bytes(mask)))
+            response = self.error_at(beat, BEAT_BYTES)
+            if response:
+                if not error_allowed:
+                    raise AmbiguousTest(f"write to an error range at {beat:#x}")
+                first_error = first_error or response
+                continue
             self.beats[beat] = bytearray(chunk)
             self.written_epoch[beat] = self.epoch
-            self.writes.append((beat, chunk, bytes(mask)))
+        return first_error
 
     def reset(self):
         self.epoch += 1

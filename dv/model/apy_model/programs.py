@@ -1,7 +1,9 @@
 """Programs shared by several tests."""
 
-from .isa import (HLOAD, HSTORE, INTT, KEYLOAD, KEYSTORE, KLOAD, KSTORE, NTT,
-                  PADD, PMUL, PSUB)
+import numpy as np
+
+from .isa import (BASEMUL, HLOAD, HSTORE, INTT, KEYLOAD, KEYSTORE, KLOAD, KSTORE,
+                  NTT, PADD, PMUL, PSUB)
 
 
 def mixed_program(n, key_in, key_out):
@@ -60,3 +62,38 @@ def transform_job(scenario, log2n, pattern="random", **job_options):
     job = scenario.job(log2n, transform_program(n), **job_options)
     scenario.place_words(job.buffers[0], scenario.residues(n, job.q, pattern))
     return job
+
+
+def constant_time_jobs(scenario, variant):
+    """Jobs of the constant-time pair, public fields from the test seed only.
+
+    Coefficients, key data and seeds come from a second generator keyed by
+    variant, so two tests with the same seed differ in secret data alone.
+    """
+    secret = np.random.default_rng([scenario.seed, variant])
+    log2n = 8
+    n = 1 << log2n
+    words = 4 * n
+    q = scenario.prime(log2n + 1, 24, 31)
+    key_in, key_out, free_line = 512, 528, 2000
+    pattern = ("random", "extremes")[variant]
+
+    program = mixed_program(n, key_in, key_out) + [KLOAD(2, free_line), HSTORE(2, 2, words)]
+    complete = scenario.job(log2n, program, q=q, rng=secret)
+    scenario.place_words(complete.buffers[0], scenario.residues(2 * n, q, pattern, secret))
+
+    program = [
+        HLOAD(0, 0, 0),
+        KLOAD(1, key_in),
+        NTT(0),
+        NTT(1),
+        BASEMUL(2, 0, 1),
+        HSTORE(2, 1, 0),
+        INTT(2),
+        HSTORE(2, 1, words),
+        KSTORE(2, key_out),
+        KEYSTORE(key_out, 2, 0),
+    ]
+    incomplete = scenario.job(log2n, program, q=q, layers=log2n - 1, rng=secret)
+    scenario.place_words(incomplete.buffers[0], scenario.residues(n, q, pattern, secret))
+    return [complete, incomplete]

@@ -144,15 +144,16 @@ class Scenario:
     def error_range(self, low, high, response=2):
         self.memory.add_error(low, high, response)
 
-    def residues(self, n, q, pattern="random"):
+    def residues(self, n, q, pattern="random", rng=None):
+        rng = rng or self.rng
         if pattern == "random":
-            return self.rng.integers(0, q, n, dtype=np.uint64)
+            return rng.integers(0, q, n, dtype=np.uint64)
         if pattern == "zero":
             return np.zeros(n, dtype=np.uint64)
         if pattern == "max":
             return np.full(n, q - 1, dtype=np.uint64)
         if pattern == "extremes":
-            return self.rng.choice(np.array([0, 1, q - 2, q - 1], dtype=np.uint64), n)
+            return rng.choice(np.array([0, 1, q - 2, q - 1], dtype=np.uint64), n)
         raise ValueError(pattern)
 
     def random_words(self, count):
@@ -165,19 +166,22 @@ class Scenario:
 
     def job(self, log2n, program, q=None, layers=None, psi=None, scale=None, tag=None,
             buffers=None, buffer_bytes=None, buffer_skew=0, seed_addr=None, prog_addr=None,
-            scale_r_power=2, **fields):
+            scale_r_power=2, rng=None, **fields):
         """Build a job: seeds and program go into host memory, buffers are allocated.
 
         The default f is 2^-L * R^2, which leaves INTT of a PMUL or BASEMUL
-        result without Montgomery factor.
+        result without Montgomery factor. Seed values are drawn from rng when
+        given, so that two tests can share every public field and differ in
+        their seeds.
         """
         n = 1 << log2n
         layers = log2n if layers is None else layers
         q = self.prime(layers + 1) if q is None else q
         order = 1 << (layers + 1)
+        rng = rng or self.rng
         if psi is None and q >= 5 and q % 2 and (q - 1) % order == 0:
-            psi = arith.root_of_unity(q, order, self.rng)
-        filler = self.rng.integers(0, q, 128, dtype=np.uint64)
+            psi = arith.root_of_unity(q, order, rng)
+        filler = rng.integers(0, q, 128, dtype=np.uint64)
         if psi is None:
             table_a, table_b = filler[:64], filler[64:]
         else:

@@ -73,6 +73,27 @@ def build(scenario):
     scenario.place_words(job.buffers[0], scenario.residues(64, q))
     scenario.submit(ring, [job, job])
     scenario.wait(ring)
+
+    # Setting ENABLE again on the enabled ring changes nothing
+    scenario.write(reg(CONTROL), 1)
+    for offset in (STATUS, SQ_TAIL, SQ_HEAD, CQ_TAIL, CQ_HEAD):
+        scenario.read(reg(offset))
+
+    # Read-only registers and fields ignore writes
+    for offset in (SQ_HEAD, CQ_TAIL):
+        scenario.write(reg(offset), 0xFFFF)
+        scenario.read(reg(offset))
+    scenario.write(reg(STATUS), 0x17)
+    scenario.read(reg(STATUS))
+    scenario.write(REG_STATUS, 0xFFFFFFFF)
+    scenario.read(REG_STATUS)
+
+    # Core 0 is idle, cores past CORES read zero
+    scenario.read(REG_CORE_STATE, 0x11)
+    for core in range(1, 16):
+        scenario.write(REG_CORE_STATE + 4 * core, 0xFFFFFFFF)
+        scenario.read(REG_CORE_STATE + 4 * core)
+
     scenario.consume(ring, 1)
     scenario.disable_ring(ring)
     for offset in (SQ_TAIL, SQ_HEAD, CQ_TAIL, CQ_HEAD, CONTROL):
