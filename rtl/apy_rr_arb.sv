@@ -16,6 +16,10 @@ module apy_rr_arb #(
   logic [N-1:0] masked_request;
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
+  // One bit wider so that N = 1 shifts without overflow; the top bit is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N:0] grant_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign masked_request = request & mask_q;
 
@@ -32,11 +36,13 @@ module apy_rr_arb #(
   end
 
   // Requests above the last winner go first next time
+  assign grant_wide = {grant, 1'b0} - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && (request != '0)) begin
-      mask_q <= ~((grant << 1) - 1'b1) & ~grant;
+      mask_q <= ~grant_wide[N-1:0] & ~grant;
     end
   end
 

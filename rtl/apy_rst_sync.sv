@@ -5,7 +5,11 @@ module apy_rst_sync (
     output logic rst_n_sync
 );
 
+  // The synchronized reset also gates the register port's readies, so it
+  // feeds logic as well as asynchronous resets.
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stages_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) stages_q <= '0;

@@ -1,0 +1,21 @@
+rtl/apy_pkg.sv
+rtl/apy_seq_pkg.sv
+rtl/apy_exec_pkg.sv
+rtl/apy_fifo.sv
+rtl/apy_credit_tx.sv
+rtl/apy_ram_1r1w.sv
+rtl/apy_seq_score.sv
+rtl/apy_seq_fetch.sv
+rtl/apy_seq_issue.sv
+rtl/apy_seq.sv
+rtl/apy_agen.sv
+rtl/apy_exec_stream.sv
+rtl/apy_mont_mul.sv
+rtl/apy_lane.sv
+rtl/apy_exec.sv
+rtl/apy_spad.sv
+rtl/apy_twiddle.sv
+rtl/apy_mover.sv
+rtl/apy_keyport.sv
+rtl/apy_mover_arb.sv
+rtl/apy_core.sv
