@@ -1,0 +1,89 @@
+# Apiary-NTT build and test entry points
+
+include tools/tools.mk
+
+BUILD       ?= build
+VENV        := $(BUILD)/venv
+PY          := $(VENV)/bin/python
+SEED        ?= 1
+JOBS        ?= $(shell nproc)
+TESTS       ?= all
+SIMULATORS  ?= sim,verilator
+
+# Shipped builds as CORES:LANES, the default first
+LINT_BUILDS ?= 8:4 1:2 2:2 4:8 16:4
+ELAB_BUILDS ?= 8:4 1:2
+
+UNIT_TESTS  := lane agen
+
+.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean
+
+all: lint test elab
+
+$(VENV)/.done:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet numpy galois
+	touch $@
+
+venv: $(VENV)/.done
+
+# Lint: Verilator and slang on each shipped build
+lint:
+	@for build in $(LINT_BUILDS); do \
+	  cores=$${build%%:*}; lanes=$${build##*:}; \
+	  echo "lint CORES=$$cores LANES=$$lanes"; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM -f rtl/apy.f --top-module apy_top \
+	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
+	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
+	done
+
+# Synthesis lint: latches, loops, undriven and multiply driven nets
+elab:
+	@for build in $(ELAB_BUILDS); do \
+	  cores=$${build%%:*}; lanes=$${build##*:}; \
+	  echo "elab CORES=$$cores LANES=$$lanes"; \
+	  $(call elab_run,apy_top,rtl/apy.f,-G CORES=$$cores -G LANES=$$lanes) || exit 1; \
+	done
+
+test: model-test unit top
+
+model-test: venv
+	$(PY) dv/model/test_model.py
+
+unit:
+	@mkdir -p $(BUILD)/unit
+	@for unit in $(UNIT_TESTS); do \
+	  echo "unit $$unit (simulator)"; \
+	  $(call sim_run,-f dv/unit/$$unit/files.f,tb_$$unit,$(SEED),,) > $(BUILD)/unit/$$unit.sim.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$$unit.sim.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$$unit.sim.log || { echo "no PASS line"; exit 1; }; \
+	  echo "unit $$unit (verilator)"; \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -f dv/unit/$$unit/files.f \
+	    --top-module tb_$$unit -Mdir $(BUILD)/unit/$$unit.obj > $(BUILD)/unit/$$unit.build.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
+	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
+	done
+
+vectors: venv
+	$(PY) dv/model/gen_vectors.py --out $(BUILD)/vectors --test all
+
+top: vectors
+	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/top --sim "$(SIM_TEMPLATE)" \
+	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS)
+
+# Protocol models, outside CI
+model:
+	dv/murphi/run.sh $(BUILD)/murphi
+
+# Planted faults: the table is drawn once, then every row runs against its test
+mutants-draw:
+	dv/mutants/draw.sh
+
+mutants: vectors
+	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(BUILD)/vectors \
+	  --sim "$(SIM_TEMPLATE)" --sim-lint "$(SIM_LINT_TEMPLATE)" --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

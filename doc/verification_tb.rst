@@ -1,0 +1,204 @@
+Top-level testbench
+===================
+
+The top-level testbench (``tb_top``) drives ``apy_top`` through its two ports
+and checks what the block writes to host memory against the reference model.
+It knows nothing of the block's insides. Everything it expects comes from the
+model's vectors and from the interface specification, so a test can only pass
+when the block and the model agree at the ports.
+
+One test is one folder of vectors written by the model, given with
+``+vectors=DIR``. The folder's name is the test's name. The testbench loads the
+host memory image, the error ranges and the expected writes, then plays the
+register script line by line while its host memory answers the block's bursts.
+At the end it waits 200 cycles for late traffic and checks that every expected
+write was seen.
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``tb_top``
+     - clock, reset, the block, the register script, the cycle watchdog and the
+       summary
+   * - ``tb_axil_driver``
+     - AXI4-Lite manager, one write and one read at a time, with random delays
+       on every valid and ready it drives, and a check of every response
+   * - ``tb_host_mem``
+     - AXI4 host memory, sparse, with random latency, backpressure, reordering
+       and error ranges
+   * - ``tb_write_checker``
+     - compares every write beat with the model's expected writes
+   * - ``tb_axi_sva``
+     - concurrent assertions on the AXI4 manager port
+   * - ``tb_axil_sva``
+     - concurrent assertions on the AXI4-Lite port and ``irq``
+   * - ``tb_pkg``
+     - failure record, counters, random source and file parsing
+
+Host memory
+-----------
+
+Memory is kept per 32-byte beat. Unlisted beats read as zero. Writes land under
+``WSTRB`` and later reads see them. Every read burst gets its own random latency
+from its AR, and once several bursts are ready the R channel picks one at random
+for each beat, so read data of different IDs interleaves beat by beat. This is
+the traffic that splits key lines if the DMA assembles them wrongly. A write
+burst gets its response a random time after its last beat, and ready responses
+are returned in random order. AWREADY, WREADY and ARREADY are random, and RVALID
+and BVALID have random gaps.
+
+A beat whose 32 bytes touch a range of ``errors.txt`` answers with that range's
+response (2 for SLVERR, 3 for DECERR). A read beat in error returns the pattern
+0xDEADBEEF in every word. A write beat in error is not stored, and the burst's
+response is the error. Reset drops every outstanding transaction but keeps the
+memory contents, as host memory would when its interconnect is reset with the
+block.
+
+The traffic profile is chosen from the seed (``seed mod 4``) or with
+``+mem_profile=N``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Ready rate (AW, W, AR)
+     - Gaps (R, B)
+     - Latency in cycles
+   * - 0
+     - always
+     - none
+     - 1 to 4
+   * - 1
+     - 70 to 75%
+     - 20%
+     - 2 to 40, 2% of bursts slower
+   * - 2
+     - 40 to 50%
+     - 40 to 50%
+     - 10 to 120, 5% of bursts slower
+   * - 3
+     - 90%, with stalls of 10 to 80 cycles
+     - 10%
+     - 1 to 60, 5% of bursts slower
+
+A slower burst takes up to four times the profile's longest latency plus 100
+cycles.
+
+Write checking
+--------------
+
+The checker follows AW and W on its own, so it does not trust the memory model
+for addresses. It keeps one queue of expected beats per address, in the model's
+order. Each write beat is compared with the head of its address's queue, on the
+bits that are both in the model's mask and under ``WSTRB``, and the head is then
+removed. A beat with no expectation left at its address fails the test, and so
+does any expectation still queued at the end. A beat with ``WSTRB`` all zero
+writes nothing and is not compared. The block sends such beats only for the
+bursts of an aborted job.
+
+Beats that land in a completion queue (taken from the ring registers that the
+script writes) are decoded and printed, which gives the completion count in the
+summary.
+
+Protocol checks
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Checked
+   * - manager
+     - AWVALID, WVALID and ARVALID held until ready with a stable payload
+   * - manager
+     - ``AxSIZE`` = 5, INCR, at most 16 beats, ``AxCACHE`` = 0b0011,
+       ``AxPROT`` = 0, 32-byte aligned, inside one 4 KiB page
+   * - manager
+     - WLAST on beat AWLEN (also when write data runs ahead of its AW),
+       ``WSTRB`` all ones or all zeros, no gap inside a write burst
+   * - manager
+     - no ID reused while a read or write with that ID is in flight, which
+       also bounds the bursts in flight to 16
+   * - manager
+     - nothing valid and RREADY and BREADY low in reset, RREADY and BREADY high
+       outside it, no unknown control value
+   * - register port
+     - ready, valid and ``irq`` low in reset, BVALID and RVALID held until
+       ready with a stable payload, responses only to requests, OKAY only
+   * - register port
+     - an access presented on the first edge that AXI allows after ``rst_n``
+       rises is accepted on the edge after the block leaves reset
+
+The testbench models the block's two-stage reset synchronizer to know when the
+block is in reset. ``rst_n`` is asserted before the first clock edge, and the
+``X`` command of the script asserts it for one to six cycles. The memory model
+and the checkers are reset by ``rst_n`` itself. The reset and unknown-value
+checks start at the first clock edge, because a flop whose reset is already low
+when simulation starts from a random state sees no negedge and clears only on
+that edge.
+
+Register script
+---------------
+
+The driver waits a random number of cycles before each valid, up to a limit of
+0 to 4 that the seed picks (up to 12 in one access out of ten). It drives AW
+and W with separate delays and holds BREADY or
+RREADY low for up to 6 cycles in three accesses out of ten. A poll (``P``)
+reads until the masked value matches and fails once its cycle budget is spent.
+``I`` waits for ``irq``. Any line the testbench does not understand fails the
+test, and so does a missing vector file or a ``meta.txt`` whose ``cores`` and
+``lanes`` differ from the build.
+
+Running
+-------
+
+The build macros ``APY_CORES`` and ``APY_LANES`` set the block's parameters
+(1 and 2 when not given). The file list ``dv/tb/tb.f`` goes after the RTL's
+list, with the repository root as the working folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+vectors=DIR``
+     - the test's vector folder (required)
+   * - ``+seed=N``
+     - seed of every random choice of the testbench (1 when not given)
+   * - ``+mem_profile=N``
+     - traffic profile of the host memory, instead of the seed's
+   * - ``+tb_verbose``
+     - log every register access and checked write
+   * - ``+tb_keep_going``
+     - keep running after a failure, for debugging; the test still fails
+
+The random source is the testbench's own, so a seed gives the same traffic in
+the simulator and in Verilator. The last line of a run is ``TEST name PASS`` or
+``TEST name FAIL reason``, after a line with the cycle count, the writes
+checked, the completions seen, the read beats (and how many of them followed a
+beat of another burst that had not finished) and the error beats. A failure
+also ends the run through ``$fatal``, so the exit status is nonzero. The first
+failure is the one reported, and the run stops 20 cycles after it.
+
+The directed case ``dv/tests/cases/tb_smoke`` needs no model. It reads ``ID``
+and ``CONFIG``, waits for the reset sweep, enables and disables a ring, checks
+a refused configuration write and a refused enable, and resets the block with
+an access in its first cycle out of reset.
+
+Limits
+------
+
+The testbench checks writes, register reads and the port protocols. It does not
+check the order or the addresses of reads, so a block that reads the wrong
+buffer shows up only through the data it writes. It does not model an
+interconnect that splits or merges bursts. Write data is accepted ahead of its
+AW, as AXI allows, and held until the AW arrives. Host software in the script
+cannot write memory while a test runs, so the memory image changes only through
+the block's own writes. Abort is not in the model's vectors yet. Its zero-strobe
+beats are accepted, but nothing checks which beats of an aborted job are
+written.

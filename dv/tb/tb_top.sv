@@ -1,0 +1,665 @@
+// Top-level testbench of apy_top, driven by the reference model's vectors
+`ifndef APY_CORES
+`define APY_CORES 1
+`endif
+`ifndef APY_LANES
+`define APY_LANES 2
+`endif
+
+module tb_top;
+  import tb_pkg::*;
+
+  localparam int unsigned CORES = `APY_CORES;
+  localparam int unsigned LANES = `APY_LANES;
+  localparam int unsigned HALF_PERIOD = 5;
+  localparam int unsigned DRAIN_CYCLES = 200;
+  localparam int unsigned STOP_DELAY = 20;
+  localparam logic [11:0] RING_BASE = 12'h100;
+  localparam logic [11:0] RING_STRIDE = 12'h040;
+  localparam logic [11:0] RING_CQ_BASE_LO = 12'h08;
+  localparam logic [11:0] RING_CQ_BASE_HI = 12'h0c;
+  localparam logic [11:0] RING_SIZE = 12'h10;
+  localparam logic [11:0] RING_CONTEXT = 12'h14;
+  localparam logic [11:0] RING_CONTROL = 12'h18;
+
+  logic clk;
+  logic rst_n;
+
+  // Register port
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  // Host memory port
+  logic [3:0] m_axi_awid;
+  logic [63:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [255:0] m_axi_wdata;
+  logic [31:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [63:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [255:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+
+  logic irq;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+  end
+
+  // Reset as the block sees it: asserted at once, released through two flops
+  logic reset_sync1_q;
+  logic reset_sync2_q;
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_sync1_q <= 1'b0;
+      reset_sync2_q <= 1'b0;
+    end else begin
+      reset_sync1_q <= 1'b1;
+      reset_sync2_q <= reset_sync1_q;
+    end
+  end
+
+  assign in_reset = !reset_sync2_q;
+
+  // A flop whose reset is already low when simulation starts sees no negedge,
+  // so from a random start state it clears only on the first clock edge. The
+  // reset and unknown-value checks begin after that edge.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Block
+  apy_top #(
+      .CORES(CORES),
+      .LANES(LANES)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (irq)
+  );
+
+  // Register driver
+  tb_axil_driver u_axil (
+      .clk           (clk),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready)
+  );
+
+  // Host memory
+  tb_host_mem u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // Write checker
+  tb_write_checker u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready)
+  );
+
+  // Protocol checkers
+  tb_axi_sva u_axi_sva (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_reset     (in_reset),
+      .started      (started_q),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  tb_axil_sva u_axil_sva (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_reset      (in_reset),
+      .started       (started_q),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .irq           (irq)
+  );
+
+  // Test state
+  string test_name;
+  string folder;
+  longint unsigned seed;
+  longint unsigned max_cycles;
+  bit finished;
+
+  // Summary and exit
+  function automatic void report(input bit passed);
+    $display(
+        "tb: cycles %0d, writes checked %0d (%0d without strobes), completions %0d, read beats %0d (%0d interleaved), error beats %0d, register accesses %0d",
+        cycle_count, writes_checked, writes_null, completions_seen, read_beats, interleaved_beats,
+        error_beats, u_axil.accesses);
+    if (passed) begin
+      $display("TEST %s PASS", test_name);
+    end else begin
+      $display("TEST %s FAIL %s", test_name, fail_reason);
+    end
+  endfunction
+
+  task automatic stop_failed();
+    finished = 1'b1;
+    report(1'b0);
+    $fatal(1, "test %s failed", test_name);
+  endtask
+
+  // Stop shortly after the first failure, wherever it was found
+  initial begin
+    wait (fail_count != 0 && !keep_going);
+    repeat (STOP_DELAY) @(posedge clk);
+    if (!finished) begin
+      stop_failed();
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (max_cycles != 0 && cycle_count == max_cycles + 1 && !finished) begin
+      fail($sformatf("watchdog: more than max_cycles %0d", max_cycles));
+      stop_failed();
+    end
+  end
+
+  // Vectors
+
+  function automatic bit read_meta(input string path);
+    int file;
+    int number;
+    string line;
+    string words[$];
+    longint unsigned value;
+    longint unsigned meta_cores;
+    longint unsigned meta_lanes;
+    bit seen_cores;
+    bit seen_lanes;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail({"cannot open ", path});
+      return 1'b0;
+    end
+    number = 0;
+    seen_cores = 1'b0;
+    seen_lanes = 1'b0;
+    max_cycles = 0;
+    while (read_line(
+        file, line
+    )) begin
+      number++;
+      split_words(line, words);
+      if (words.size() == 0) begin
+        continue;
+      end
+      if (words.size() != 2 || !parse_dec(words[1], value)) begin
+        fail($sformatf("meta.txt line %0d not understood: %s", number, line));
+        $fclose(file);
+        return 1'b0;
+      end
+      case (words[0])
+        "cores": begin
+          meta_cores = value;
+          seen_cores = 1'b1;
+        end
+        "lanes": begin
+          meta_lanes = value;
+          seen_lanes = 1'b1;
+        end
+        "max_cycles": max_cycles = value;
+        "seed": ;
+        default: begin
+          fail($sformatf("meta.txt line %0d has unknown key %s", number, words[0]));
+          $fclose(file);
+          return 1'b0;
+        end
+      endcase
+    end
+    $fclose(file);
+    if (!seen_cores || !seen_lanes || max_cycles == 0) begin
+      fail("meta.txt lacks cores, lanes or max_cycles");
+      return 1'b0;
+    end
+    if (meta_cores != 64'(CORES) || meta_lanes != 64'(LANES)) begin
+      fail($sformatf(
+           "vectors are for cores %0d lanes %0d, the build has cores %0d lanes %0d",
+           meta_cores,
+           meta_lanes,
+           CORES,
+           LANES
+           ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Completion queues, followed only to name completions in the log. The
+  // copy follows the enable rules but cannot see IDLE, which is enough here.
+  logic [7:0] ring_context[RINGS];
+
+  function automatic void follow_ring_write(input logic [11:0] address, input logic [31:0] data);
+    int unsigned ring;
+    logic [11:0] offset;
+    if (int'(address) < int'(RING_BASE) || int'(address) >= int'(RING_BASE) + RINGS * int'(RING_STRIDE)) begin
+      return;
+    end
+    ring   = (int'(address) - int'(RING_BASE)) / int'(RING_STRIDE);
+    offset = 12'((int'(address) - int'(RING_BASE)) % int'(RING_STRIDE));
+    if (offset == RING_CONTROL) begin
+      if (!data[0]) begin
+        ring_enabled[ring] = 1'b0;
+      end else if (ring_size[ring] inside {[1 : 12]} && ring_context[ring] != 0) begin
+        ring_enabled[ring] = 1'b1;
+      end
+      return;
+    end
+    if (ring_enabled[ring]) begin
+      return;
+    end
+    case (offset)
+      RING_CQ_BASE_LO: ring_cq_base[ring][31:0] = {data[31:5], 5'd0};
+      RING_CQ_BASE_HI: ring_cq_base[ring][63:32] = data;
+      RING_SIZE: ring_size[ring] = data[3:0];
+      RING_CONTEXT: ring_context[ring] = data[7:0];
+      default: ;
+    endcase
+  endfunction
+
+  task automatic apply_reset(input int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    foreach (ring_enabled[ring]) begin
+      ring_enabled[ring] = 1'b0;
+      ring_cq_base[ring] = '0;
+      ring_size[ring] = '0;
+      ring_context[ring] = '0;
+    end
+    u_axil.arm_first_access();
+  endtask
+
+  task automatic run_script(input string path);
+    int file;
+    int number;
+    string line;
+    string words[$];
+    logic [255:0] address;
+    logic [255:0] data;
+    logic [255:0] expect_value;
+    logic [255:0] mask;
+    longint unsigned count;
+    longint unsigned start;
+    logic [31:0] value;
+    bit ok;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    number = 0;
+    while (!stopping() && read_line(
+        file, line
+    )) begin
+      number++;
+      split_words(line, words);
+      if (words.size() == 0 || words[0].getc(0) == "#") begin
+        continue;
+      end
+      ok = 1'b0;
+      case (words[0])
+        "W": begin
+          if (words.size() == 3 && parse_hex(
+                  words[1], address
+              ) && parse_hex(
+                  words[2], data
+              ) && address < 256'h1000 && data[255:32] == 0) begin
+            ok = 1'b1;
+            u_axil.write(address[11:0], data[31:0]);
+            follow_ring_write(address[11:0], data[31:0]);
+          end
+        end
+        "R": begin
+          if (words.size() == 4 && parse_hex(
+                  words[1], address
+              ) && parse_hex(
+                  words[2], expect_value
+              ) && parse_hex(
+                  words[3], mask
+              ) && address < 256'h1000 && expect_value[255:32] == 0 && mask[255:32] == 0) begin
+            ok = 1'b1;
+            u_axil.read(address[11:0], value);
+            if ((value & mask[31:0]) !== expect_value[31:0]) begin
+              fail($sformatf(
+                   "regs.txt line %0d: read 0x%03x = 0x%08x, expected 0x%08x under mask 0x%08x",
+                   number,
+                   address[11:0],
+                   value,
+                   expect_value[31:0],
+                   mask[31:0]
+                   ));
+            end
+          end
+        end
+        "P": begin
+          if (words.size() == 5 && parse_hex(
+                  words[1], address
+              ) && parse_hex(
+                  words[2], expect_value
+              ) && parse_hex(
+                  words[3], mask
+              ) && parse_dec(
+                  words[4], count
+              ) && address < 256'h1000 && expect_value[255:32] == 0 && mask[255:32] == 0) begin
+            ok = 1'b1;
+            start = cycle_count;
+            while (1) begin
+              u_axil.read(address[11:0], value);
+              if ((value & mask[31:0]) === expect_value[31:0] || stopping()) begin
+                break;
+              end
+              if (cycle_count - start > count) begin
+                fail($sformatf(
+                     "regs.txt line %0d: poll of 0x%03x timed out after %0d cycles, last 0x%08x",
+                     number,
+                     address[11:0],
+                     count,
+                     value
+                     ));
+                break;
+              end
+            end
+          end
+        end
+        "I": begin
+          if (words.size() == 2 && parse_dec(words[1], count)) begin
+            ok = 1'b1;
+            start = cycle_count;
+            while (!irq && !stopping()) begin
+              @(posedge clk);
+              if (cycle_count - start > count) begin
+                fail($sformatf("regs.txt line %0d: irq not raised in %0d cycles", number, count));
+                break;
+              end
+            end
+          end
+        end
+        "D": begin
+          if (words.size() == 2 && parse_dec(words[1], count)) begin
+            ok = 1'b1;
+            repeat (count) @(posedge clk);
+          end
+        end
+        "X": begin
+          if (words.size() == 1) begin
+            ok = 1'b1;
+            note($sformatf("regs.txt line %0d: reset", number));
+            apply_reset(u_axil.random.range(1, 6));
+          end
+        end
+        default: ;
+      endcase
+      if (!ok) begin
+        fail($sformatf("regs.txt line %0d not understood: %s", number, line));
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Test sequence
+  initial begin
+    rst_n = 1'b1;
+    finished = 1'b0;
+    max_cycles = 0;
+    foreach (ring_enabled[ring]) begin
+      ring_enabled[ring] = 1'b0;
+      ring_cq_base[ring] = '0;
+      ring_size[ring] = '0;
+      ring_context[ring] = '0;
+    end
+
+    // Assert reset before the first edge so that every flop sees it
+    #1 rst_n = 1'b0;
+
+    verbose = $test$plusargs("tb_verbose");
+    keep_going = $test$plusargs("tb_keep_going");
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("vectors=%s", folder)) begin
+      test_name = "unnamed";
+      fail("no +vectors=DIR given");
+    end else begin
+      while (folder.len() > 1 && folder.getc(
+          folder.len() - 1
+      ) == "/") begin
+        folder = folder.substr(0, folder.len() - 2);
+      end
+      test_name = folder;
+      for (int i = folder.len() - 1; i >= 0; i--) begin
+        if (folder.getc(i) == "/") begin
+          test_name = folder.substr(i + 1, folder.len() - 1);
+          break;
+        end
+      end
+      note($sformatf("test %s, cores %0d, lanes %0d, seed %0d", test_name, CORES, LANES, seed));
+      if (read_meta({folder, "/meta.txt"}) && u_mem.load(folder) && u_check.load(folder)) begin
+        repeat (u_axil.random.range(2, 8)) @(posedge clk);
+        rst_n <= 1'b1;
+        u_axil.arm_first_access();
+        run_script({folder, "/regs.txt"});
+
+        // Let late traffic show itself before the final count
+        if (!stopping()) begin
+          repeat (DRAIN_CYCLES) @(posedge clk);
+          u_check.finish();
+        end
+      end
+    end
+
+    if (fail_count == 0) begin
+      finished = 1'b1;
+      report(1'b1);
+      $finish;
+    end
+    if (keep_going) begin
+      stop_failed();
+    end
+    wait (finished);
+  end
+
+endmodule
