@@ -1,0 +1,23 @@
+# Commands of the simulation, synthesis, layout and equivalence tools.
+# The project Makefile includes this file and names no tool itself.
+
+SIM            ?= poppy sim
+SIM_FLAGS      ?= --check on
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module apy_top
+
+ELAB_LINT      ?= gatesyn lint
+ELAB_FLAGS     ?= --rules chip --no-latches
+
+SYNTH          ?= gatesyn
+EQUIV          ?= eqcheck
+PNR            ?= laypnr
+
+# Run one simulation: $(call sim_run,FILE_LISTS,TOP,SEED,PLUSARGS,EXTRA)
+sim_run = $(SIM) $(SIM_FLAGS) $(1) --top $(2) --seed $(3) $(5) $(4)
+
+# The same as templates for the test runners ({files} {top} {seed} {plus})
+SIM_TEMPLATE      = $(SIM) $(SIM_FLAGS) {files} --top {top} --seed {seed} {plus}
+SIM_LINT_TEMPLATE = $(SIM) $(SIM_FLAGS) {files} --top {top} --lint-only
+
+# Synthesis lint of the whole design: $(call elab_run,TOP,FILE_LIST,PARAMS)
+elab_run = $(ELAB_LINT) --top $(1) $(ELAB_FLAGS) $(3) -f $(2)
