@@ -1,0 +1,392 @@
+// Job dispatcher. Fetched descriptors wait in a small buffer and the head job
+// goes to an idle core first, otherwise to a core whose pending slot is free,
+// with a job_id that differs from the other job resident on that core. Ends
+// reported by the cores, invalid descriptors and jobs of aborted rings become
+// completion records, written by the ring engine in the order they are queued.
+// We decide from a registered copy of the core states, so a core is left
+// alone for a few cycles after each dispatch until its state shows the job.
+module apy_dispatch
+  import apy_pkg::*;
+  import apy_host_pkg::*;
+#(
+    parameter int unsigned CORES = 8
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // host registers
+    input  ring_cfg_t    [RINGS-1:0] regs_disp_ring_cfg,
+    input  logic         [RINGS-1:0] regs_disp_enable_set,
+    input  logic         [RINGS-1:0] regs_disp_enable_clear,
+    input  logic         [RINGS-1:0] regs_disp_abort,
+    input  logic                     regs_disp_release_valid,
+    input  logic         [CTX_W-1:0] regs_disp_release_ctx,
+    output ring_status_t [RINGS-1:0] disp_regs_ring_status,
+    output logic         [RINGS-1:0] disp_regs_compl_written,
+    output logic         [RINGS-1:0] disp_regs_ring_error,
+    output logic                     disp_regs_reset_busy,
+    output logic                     disp_regs_release_busy,
+    output core_state_t  [CORES-1:0] disp_regs_core_state,
+    // DMA control port
+    output logic                     disp_dma_ctl_valid,
+    input  logic                     dma_disp_ctl_ready,
+    output ctl_cmd_t                 disp_dma_ctl,
+    input  logic                     dma_disp_rsp_valid,
+    input  ctl_rsp_t                 dma_disp_rsp,
+    // cores
+    output logic         [CORES-1:0] disp_core_job_valid,
+    input  logic         [CORES-1:0] core_disp_job_ready,
+    output job_t                     disp_core_job,
+    input  logic         [CORES-1:0] core_disp_end_valid,
+    output logic         [CORES-1:0] disp_core_end_ready,
+    input  job_end_t     [CORES-1:0] core_disp_end,
+    output logic         [CORES-1:0] disp_core_abort_valid,
+    output logic         [CORES-1:0] disp_core_abort_job_id,
+    input  core_state_t  [CORES-1:0] core_disp_state,
+    // key memory
+    output logic                     disp_key_release_valid,
+    output logic         [      7:0] disp_key_release_ctx,
+    input  logic                     key_disp_release_busy,
+    input  logic                     key_disp_reset_busy
+);
+
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned COMPL_DEPTH = 4;
+  localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1;
+  localparam int unsigned SOURCES = CORES + 1;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SOURCE_BUFFER = CORES;
+
+  // Cycles a core is skipped after a dispatch: one for the core to update its
+  // state and one for our registered copy of it, plus one of margin.
+  localparam int unsigned DISPATCH_GUARD = 3;
+  localparam int unsigned GUARD_W = $clog2(DISPATCH_GUARD + 1);
+
+  // Cycles we count a sweep as running before the key memory shows it busy
+  localparam int unsigned SWEEP_GUARD = 4;
+  localparam int unsigned SWEEP_GUARD_W = $clog2(SWEEP_GUARD + 1);
+
+  // Ring engine
+  logic         [RINGS-1:0] ring_aborting;
+  logic                     ring_buf_push_valid;
+  logic                     buf_ring_push_ready;
+  fetched_job_t             ring_buf_push_job;
+  logic                     cq_ring_valid;
+  logic                     ring_cq_pop;
+  compl_entry_t             cq_ring_entry;
+
+  apy_dispatch_ring u_ring (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_disp_ring_cfg     (regs_disp_ring_cfg),
+      .regs_disp_enable_set   (regs_disp_enable_set),
+      .regs_disp_enable_clear (regs_disp_enable_clear),
+      .regs_disp_abort        (regs_disp_abort),
+      .disp_regs_ring_status  (disp_regs_ring_status),
+      .disp_regs_compl_written(disp_regs_compl_written),
+      .disp_regs_ring_error   (disp_regs_ring_error),
+      .disp_dma_ctl_valid     (disp_dma_ctl_valid),
+      .dma_disp_ctl_ready     (dma_disp_ctl_ready),
+      .disp_dma_ctl           (disp_dma_ctl),
+      .dma_disp_rsp_valid     (dma_disp_rsp_valid),
+      .dma_disp_rsp           (dma_disp_rsp),
+      .ring_buf_push_valid    (ring_buf_push_valid),
+      .buf_ring_push_ready    (buf_ring_push_ready),
+      .ring_buf_push_job      (ring_buf_push_job),
+      .cq_ring_valid          (cq_ring_valid),
+      .ring_cq_pop            (ring_cq_pop),
+      .cq_ring_entry          (cq_ring_entry),
+      .ring_aborting          (ring_aborting)
+  );
+
+  // Descriptor buffer
+  logic                                    head_valid;
+  logic                                    head_pop;
+  fetched_job_t                            head;
+  logic         [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+
+  apy_fifo #(
+      .WIDTH($bits(fetched_job_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ring_buf_push_valid),
+      .push_ready(buf_ring_push_ready),
+      .push_data (ring_buf_push_job),
+      .pop_valid (head_valid),
+      .pop_ready (head_pop),
+      .pop_data  (head),
+      .count     (desc_count)
+  );
+
+  // Sweeps
+  logic [SWEEP_GUARD_W-1:0] reset_guard_q;
+  logic [SWEEP_GUARD_W-1:0] release_guard_q;
+  logic                     release_pulse_q;
+  logic [        CTX_W-1:0] release_ctx_q;
+  logic                     reset_busy;
+  logic                     release_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_guard_q   <= SWEEP_GUARD_W'(SWEEP_GUARD);
+      release_guard_q <= '0;
+      release_pulse_q <= 1'b0;
+      release_ctx_q   <= '0;
+    end else begin
+      if (reset_guard_q != '0) reset_guard_q <= reset_guard_q - 1'b1;
+
+      release_pulse_q <= regs_disp_release_valid;
+      if (regs_disp_release_valid) begin
+        release_ctx_q   <= regs_disp_release_ctx;
+        release_guard_q <= SWEEP_GUARD_W'(SWEEP_GUARD);
+      end else if (release_guard_q != '0) begin
+        release_guard_q <= release_guard_q - 1'b1;
+      end
+    end
+  end
+
+  assign reset_busy = key_disp_reset_busy || (reset_guard_q != '0);
+  assign release_busy = key_disp_release_busy || (release_guard_q != '0);
+  assign disp_key_release_valid = release_pulse_q;
+  assign disp_key_release_ctx = release_ctx_q;
+  assign disp_regs_reset_busy = reset_busy;
+  assign disp_regs_release_busy = release_busy;
+
+  // Registered view of the cores
+  core_state_t [CORES-1:0] state_q;
+  logic        [CORES-1:0] ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= '0;
+      ready_q <= '0;
+    end else begin
+      state_q <= core_disp_state;
+      ready_q <= core_disp_job_ready;
+    end
+  end
+
+  assign disp_regs_core_state = state_q;
+
+  // Head of the buffer: retire it as a completion or dispatch it
+  logic [CORES-1:0] job_valid_q;
+  logic             dispatch_busy;
+  logic             head_retire;
+  logic             head_retire_grant;
+  logic             head_blocked;
+  logic             head_dispatchable;
+
+  assign dispatch_busy = job_valid_q != '0;
+
+  assign head_retire = head_valid && !dispatch_busy &&
+      (head.desc_error || ring_aborting[head.job.ring]);
+  assign head_blocked = reset_busy || (release_busy && (head.job.ctx == release_ctx_q));
+  assign head_dispatchable = head_valid && !dispatch_busy && !head_retire && !head_blocked;
+
+  // Core choice
+  logic [ CORES-1:0] guard_clear;
+  logic [ CORES-1:0] idle_cores;
+  logic [ CORES-1:0] open_cores;
+  logic [ CORES-1:0] idle_grant;
+  logic [ CORES-1:0] open_grant;
+  logic [CORE_W-1:0] idle_index;
+  logic [CORE_W-1:0] open_index;
+  logic              use_idle;
+  logic              use_open;
+  logic [CORE_W-1:0] target;
+  logic              target_job_id;
+
+  for (genvar core = 0; core < CORES; core++) begin : g_view
+    assign idle_cores[core] = ready_q[core] && guard_clear[core] &&
+        !state_q[core].current_valid && !state_q[core].pending_valid;
+    assign open_cores[core] = ready_q[core] && guard_clear[core] &&
+        state_q[core].current_valid && !state_q[core].pending_valid;
+  end
+
+  assign use_idle = head_dispatchable && (idle_cores != '0);
+  assign use_open = head_dispatchable && (idle_cores == '0) && (open_cores != '0);
+
+  apy_rr_arb #(
+      .N(CORES)
+  ) u_idle_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (idle_cores),
+      .advance    (use_idle),
+      .grant      (idle_grant),
+      .grant_index(idle_index)
+  );
+
+  apy_rr_arb #(
+      .N(CORES)
+  ) u_open_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (open_cores),
+      .advance    (use_open),
+      .grant      (open_grant),
+      .grant_index(open_index)
+  );
+
+  assign target = use_idle ? idle_index : open_index;
+  assign target_job_id = state_q[target].current_valid ? !state_q[target].current_job_id : 1'b0;
+
+  // Job bus, held until the chosen core takes it
+  job_t             job_q;
+  logic [CORES-1:0] job_take;
+  logic             job_taken;
+
+  assign job_take  = job_valid_q & core_disp_job_ready;
+  assign job_taken = job_take != '0;
+  assign head_pop  = job_taken || head_retire_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_valid_q <= '0;
+    else if (use_idle || use_open) job_valid_q <= CORES'(1) << target;
+    else if (job_taken) job_valid_q <= '0;
+  end
+
+  job_t job_next;
+
+  always_comb begin
+    job_next = head.job;
+    job_next.job_id = target_job_id;
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_idle || use_open) job_q <= job_next;
+  end
+
+  assign disp_core_job_valid = job_valid_q;
+  assign disp_core_job = job_q;
+
+  // Per-core guard after each dispatch
+  logic [GUARD_W-1:0] guard_q[CORES];
+
+  for (genvar core = 0; core < CORES; core++) begin : g_guard
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) guard_q[core] <= '0;
+      else if (job_take[core]) guard_q[core] <= GUARD_W'(DISPATCH_GUARD);
+      else if (guard_q[core] != '0) guard_q[core] <= guard_q[core] - 1'b1;
+    end
+
+    assign guard_clear[core] = (guard_q[core] == '0) && !job_valid_q[core];
+  end
+
+  // Completion queue, fed by the cores and by the buffer head
+  logic [SOURCES-1:0] source_request;
+  logic [SOURCES-1:0] source_grant;
+  logic [SOURCE_W-1:0] source_index;
+  logic cq_push_ready;
+  logic cq_push_valid;
+  compl_entry_t cq_push_entry;
+  // The end's job_id only clears its abort, below
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_end_t end_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(COMPL_DEPTH+1)-1:0] cq_count;
+
+  assign source_request = {head_retire, core_disp_end_valid};
+  assign cq_push_valid = (source_request != '0) && cq_push_ready;
+  assign disp_core_end_ready = cq_push_ready ? source_grant[CORES-1:0] : '0;
+  assign head_retire_grant = cq_push_ready && source_grant[SOURCE_BUFFER];
+
+  apy_rr_arb #(
+      .N(SOURCES)
+  ) u_source_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (source_request),
+      .advance    (cq_push_ready),
+      .grant      (source_grant),
+      .grant_index(source_index)
+  );
+
+  assign end_record = core_disp_end[CORE_W'(source_index)];
+
+  always_comb begin
+    cq_push_entry = '0;
+    if (source_grant[SOURCE_BUFFER]) begin
+      cq_push_entry.ring = head.job.ring;
+      cq_push_entry.job_tag = head.job.job_tag;
+      cq_push_entry.status = head.desc_error ? STATUS_DESC_ERROR : STATUS_ABORTED;
+    end else begin
+      cq_push_entry.ring = end_record.ring;
+      cq_push_entry.job_tag = end_record.job_tag;
+      cq_push_entry.status = end_record.status;
+      cq_push_entry.instr_index = end_record.instr_index;
+      cq_push_entry.core = 8'(source_index);
+      cq_push_entry.fault_count = end_record.fault_count;
+      cq_push_entry.fault_line_valid = end_record.fault_line_valid;
+      cq_push_entry.fault_line = end_record.fault_line;
+      cq_push_entry.cycles = end_record.cycles;
+    end
+  end
+
+  apy_fifo #(
+      .WIDTH($bits(compl_entry_t)),
+      .DEPTH(COMPL_DEPTH)
+  ) u_compl_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cq_push_valid),
+      .push_ready(cq_push_ready),
+      .push_data (cq_push_entry),
+      .pop_valid (cq_ring_valid),
+      .pop_ready (ring_cq_pop),
+      .pop_data  (cq_ring_entry),
+      .count     (cq_count)
+  );
+
+  // Abort of running and pending jobs. A job owes no abort once it has ended,
+  // which keeps a stale view of its core from aborting it after its end.
+  logic [CORES-1:0][1:0] abort_owed_q;
+  logic [CORES-1:0]      abort_valid_q;
+  logic [CORES-1:0]      abort_job_id_q;
+
+  for (genvar core = 0; core < CORES; core++) begin : g_abort
+    // Abort needs the valid, ring and job_id fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    core_state_t view;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        current_hit;
+    logic        pending_hit;
+    logic        end_taken;
+    logic        end_job_id;
+    logic        abort_job_id;
+
+    assign view = state_q[core];
+    assign current_hit = view.current_valid && ring_aborting[view.current_ring] &&
+        abort_owed_q[core][view.current_job_id];
+    assign pending_hit = view.pending_valid && ring_aborting[view.pending_ring] &&
+        abort_owed_q[core][view.pending_job_id];
+    assign abort_job_id = current_hit ? view.current_job_id : view.pending_job_id;
+    assign end_taken = core_disp_end_valid[core] && disp_core_end_ready[core];
+    assign end_job_id = core_disp_end[core].job_id;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abort_owed_q[core]   <= '0;
+        abort_valid_q[core]  <= 1'b0;
+        abort_job_id_q[core] <= 1'b0;
+      end else begin
+        abort_valid_q[core] <= current_hit || pending_hit;
+        if (current_hit || pending_hit) begin
+          abort_job_id_q[core] <= abort_job_id;
+          abort_owed_q[core][abort_job_id] <= 1'b0;
+        end
+        if (end_taken) abort_owed_q[core][end_job_id] <= 1'b0;
+        if (job_take[core]) abort_owed_q[core][job_q.job_id] <= 1'b1;
+      end
+    end
+  end
+
+  assign disp_core_abort_valid  = abort_valid_q;
+  assign disp_core_abort_job_id = abort_job_id_q;
+
+  // One-hot grants and queue counts are not needed here
+  logic unused_counts;
+  assign unused_counts = ^{desc_count, cq_count, idle_grant, open_grant};
+
+endmodule

@@ -1,0 +1,345 @@
+// Ring engine of the dispatcher. It keeps the fetch and completion counters of
+// the eight rings and drives the DMA control port, which carries descriptor
+// reads and completion writes. Control responses carry no tag, so we keep one
+// command in flight and alternate between fetching and writing completions.
+// A ring is fetched from only while every job it has fetched and not yet
+// completed still has a free completion entry reserved.
+module apy_dispatch_ring
+  import apy_pkg::*;
+  import apy_host_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // registers
+    input  ring_cfg_t    [RINGS-1:0] regs_disp_ring_cfg,
+    input  logic         [RINGS-1:0] regs_disp_enable_set,
+    input  logic         [RINGS-1:0] regs_disp_enable_clear,
+    input  logic         [RINGS-1:0] regs_disp_abort,
+    output ring_status_t [RINGS-1:0] disp_regs_ring_status,
+    output logic         [RINGS-1:0] disp_regs_compl_written,
+    output logic         [RINGS-1:0] disp_regs_ring_error,
+    // DMA control port
+    output logic                     disp_dma_ctl_valid,
+    input  logic                     dma_disp_ctl_ready,
+    output ctl_cmd_t                 disp_dma_ctl,
+    input  logic                     dma_disp_rsp_valid,
+    input  ctl_rsp_t                 dma_disp_rsp,
+    // descriptor buffer
+    output logic                     ring_buf_push_valid,
+    input  logic                     buf_ring_push_ready,
+    output fetched_job_t             ring_buf_push_job,
+    // completion queue
+    input  logic                     cq_ring_valid,
+    output logic                     ring_cq_pop,
+    input  compl_entry_t             cq_ring_entry,
+    // abort state for the dispatcher
+    output logic         [RINGS-1:0] ring_aborting
+);
+
+  localparam logic [1:0] DESC_BEATS = 2'd2;
+  localparam logic [1:0] COMPL_BEATS = 2'd1;
+
+  typedef enum logic [2:0] {
+    CTL_IDLE,
+    CTL_PREP,
+    CTL_CMD,
+    CTL_RSP,
+    CTL_PUSH,
+    CTL_SETTLE
+  } ctl_state_e;
+
+  ctl_state_e               ctl_state_q;
+  logic                     ctl_write_q;
+  logic       [ RING_W-1:0] ctl_ring_q;
+  logic                     prefer_fetch_q;
+  logic                     fetch_busy;
+
+  // Ring state
+  logic       [  RINGS-1:0] enabled_q;
+  logic       [  RINGS-1:0] aborting_q;
+  logic       [  RINGS-1:0] error_q;
+  logic       [COUNT_W-1:0] sq_head_q      [RINGS];
+  logic       [COUNT_W-1:0] cq_tail_q      [RINGS];
+  logic       [  RINGS-1:0] ring_active;
+  logic       [  RINGS-1:0] ring_idle;
+  logic       [  RINGS-1:0] fetch_ok_d;
+  logic       [  RINGS-1:0] fetch_ok_q;
+  logic       [  RINGS-1:0] head_advance;
+  logic       [  RINGS-1:0] tail_advance;
+  logic       [  RINGS-1:0] fetch_error;
+  logic       [  RINGS-1:0] write_error;
+
+  assign fetch_busy = !ctl_write_q && (ctl_state_q inside {CTL_PREP, CTL_CMD, CTL_RSP, CTL_PUSH});
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
+    // The fetch rule reads the counters and size only
+    /* verilator lint_off UNUSEDSIGNAL */
+    ring_cfg_t               cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic      [COUNT_W-1:0] reserved;
+    logic                    room;
+    logic                    pending;
+    logic                    abort_done;
+
+    assign cfg = regs_disp_ring_cfg[ring];
+    assign ring_active[ring] = enabled_q[ring] && !aborting_q[ring] && !error_q[ring];
+    assign ring_idle[ring] = (sq_head_q[ring] == cq_tail_q[ring]) &&
+        !(fetch_busy && (ctl_ring_q == RING_W'(ring)));
+
+    // Fetched and not consumed by the host, which is what the rule reserves
+    assign reserved = sq_head_q[ring] - cfg.cq_head;
+    assign room = (reserved & ~size_mask(cfg.size)) == '0;
+    assign pending = cfg.sq_tail != sq_head_q[ring];
+    assign fetch_ok_d[ring] = ring_active[ring] && pending && room;
+    assign abort_done = aborting_q[ring] && ring_idle[ring];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enabled_q[ring]  <= 1'b0;
+        aborting_q[ring] <= 1'b0;
+        error_q[ring]    <= 1'b0;
+        sq_head_q[ring]  <= '0;
+        cq_tail_q[ring]  <= '0;
+        fetch_ok_q[ring] <= 1'b0;
+      end else begin
+        fetch_ok_q[ring] <= fetch_ok_d[ring];
+
+        if (regs_disp_enable_set[ring]) enabled_q[ring] <= 1'b1;
+        else if (regs_disp_enable_clear[ring] || abort_done) enabled_q[ring] <= 1'b0;
+
+        if (regs_disp_abort[ring]) aborting_q[ring] <= 1'b1;
+        else if (abort_done || regs_disp_enable_set[ring]) aborting_q[ring] <= 1'b0;
+
+        if (regs_disp_enable_set[ring]) error_q[ring] <= 1'b0;
+        else if (fetch_error[ring] || write_error[ring]) error_q[ring] <= 1'b1;
+
+        if (regs_disp_enable_set[ring]) sq_head_q[ring] <= '0;
+        else if (head_advance[ring]) sq_head_q[ring] <= sq_head_q[ring] + 1'b1;
+
+        if (regs_disp_enable_set[ring]) cq_tail_q[ring] <= '0;
+        else if (tail_advance[ring]) cq_tail_q[ring] <= cq_tail_q[ring] + 1'b1;
+      end
+    end
+
+    assign disp_regs_ring_status[ring] = '{
+            enabled: enabled_q[ring],
+            idle: ring_idle[ring],
+            error: error_q[ring],
+            aborting: aborting_q[ring],
+            sq_head: sq_head_q[ring],
+            cq_tail: cq_tail_q[ring]
+        };
+  end
+
+  assign ring_aborting = aborting_q;
+
+  // Ring and command choice
+  logic [ RINGS-1:0] fetch_request;
+  // The ring engine uses the grant index only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ RINGS-1:0] fetch_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RING_W-1:0] fetch_grant_index;
+  logic              choose_write;
+  logic              choose_fetch;
+
+  assign fetch_request = fetch_ok_q & ring_active & {RINGS{buf_ring_push_ready}};
+  assign choose_write = (ctl_state_q == CTL_IDLE) && cq_ring_valid &&
+      (!prefer_fetch_q || (fetch_request == '0));
+  assign choose_fetch = (ctl_state_q == CTL_IDLE) && !choose_write && (fetch_request != '0);
+  assign ring_cq_pop = choose_write;
+
+  apy_rr_arb #(
+      .N(RINGS)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_request),
+      .advance    (choose_fetch),
+      .grant      (fetch_grant),
+      .grant_index(fetch_grant_index)
+  );
+
+  // Command build
+  // The record does not carry its ring, and a command needs the bases and size only
+  /* verilator lint_off UNUSEDSIGNAL */
+  compl_entry_t                   compl_q;
+  ring_cfg_t                      prep_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    COUNT_W-1:0] prep_count;
+  logic         [    COUNT_W-1:0] prep_index;
+  logic         [HOST_ADDR_W-1:0] prep_sq_addr;
+  logic         [HOST_ADDR_W-1:0] prep_cq_addr;
+  compl_t                         prep_record;
+  logic                           prep_cancel;
+  logic                           ctl_valid_q;
+  ctl_cmd_t                       ctl_cmd_q;
+
+  assign prep_cfg = regs_disp_ring_cfg[ctl_ring_q];
+  assign prep_count = ctl_write_q ? cq_tail_q[ctl_ring_q] : sq_head_q[ctl_ring_q];
+  assign prep_index = prep_count & size_mask(prep_cfg.size);
+  assign prep_sq_addr = {prep_cfg.sq_base + (HOST_ADDR_W - 6)'(prep_index), 6'b0};
+  assign prep_cq_addr = {prep_cfg.cq_base + (HOST_ADDR_W - 5)'(prep_index), 5'b0};
+
+  // The phase bit is 1 on even passes through the queue
+  always_comb begin
+    prep_record = '0;
+    prep_record.job_tag = compl_q.job_tag;
+    prep_record.status = compl_q.status;
+    prep_record.instr_index = compl_q.instr_index;
+    prep_record.core = compl_q.core;
+    prep_record.phase = !prep_count[prep_cfg.size];
+    prep_record.fault_count = compl_q.fault_count;
+    prep_record.fault_line = compl_q.fault_line;
+    prep_record.fault_line_valid = compl_q.fault_line_valid;
+    prep_record.cycles = compl_q.cycles;
+  end
+
+  // A ring disabled, aborted or stopped since it was chosen is not fetched
+  assign prep_cancel = !ctl_write_q && !ring_active[ctl_ring_q];
+
+  always_ff @(posedge clk) begin
+    if (choose_write) compl_q <= cq_ring_entry;
+
+    if ((ctl_state_q == CTL_PREP) && !prep_cancel) begin
+      ctl_cmd_q.write <= ctl_write_q;
+      ctl_cmd_q.host_addr <= ctl_write_q ? prep_cq_addr : prep_sq_addr;
+      ctl_cmd_q.beats <= ctl_write_q ? COMPL_BEATS : DESC_BEATS;
+      ctl_cmd_q.data <= ctl_write_q ? prep_record : '0;
+    end
+  end
+
+  assign disp_dma_ctl_valid = ctl_valid_q;
+  assign disp_dma_ctl = ctl_cmd_q;
+
+  // Response collection
+  logic              rsp_beat_q;
+  logic              rsp_error_q;
+  logic [BEAT_W-1:0] desc_low_q;
+  logic [BEAT_W-1:0] desc_high_q;
+  logic              rsp_take;
+  logic              rsp_write_done;
+
+  assign rsp_take = (ctl_state_q == CTL_RSP) && dma_disp_rsp_valid;
+  assign rsp_write_done = rsp_take && ctl_write_q && dma_disp_rsp.last;
+
+  always_ff @(posedge clk) begin
+    if (rsp_take && !ctl_write_q) begin
+      if (!rsp_beat_q) desc_low_q <= dma_disp_rsp.data;
+      else desc_high_q <= dma_disp_rsp.data;
+    end
+  end
+
+  // Descriptor checks
+  // Reserved descriptor fields are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t        desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         desc_log2n_ok;
+  logic         desc_layers_ok;
+  logic         desc_q_ok;
+  logic         desc_length_ok;
+  logic         desc_align_ok;
+  fetched_job_t fetched;
+  logic         push_slot;
+
+  assign desc = {desc_high_q, desc_low_q};
+  assign desc_log2n_ok = (desc.log2n >= 4'(MIN_LOG2N)) && (desc.log2n <= 4'(MAX_LOG2N));
+  assign desc_layers_ok = (desc.layers == desc.log2n) || (desc.layers == desc.log2n - 1'b1);
+  assign desc_q_ok = desc.q[0] && (desc.q >= 32'd3) && !desc.q[31];
+  assign desc_length_ok = (desc.prog_len != '0) && (desc.prog_len <= 9'(PROG_MAX));
+  assign desc_align_ok = (desc.prog_addr[4:0] == '0) && (desc.seed_addr[4:0] == '0);
+
+  always_comb begin
+    fetched = '0;
+    fetched.desc_error = !(desc_log2n_ok && desc_layers_ok && desc_q_ok && desc_length_ok &&
+                           desc_align_ok);
+    fetched.job.job_tag = desc.job_tag;
+    fetched.job.log2n = desc.log2n;
+    fetched.job.layers = desc.layers;
+    fetched.job.prog_len = desc.prog_len;
+    fetched.job.prog_addr = desc.prog_addr;
+    fetched.job.q = desc.q;
+    fetched.job.qinv = desc.qinv;
+    fetched.job.scale = desc.scale;
+    fetched.job.seed_addr = desc.seed_addr;
+    fetched.job.buf_addr = {desc.buf2_addr, desc.buf1_addr, desc.buf0_addr};
+    fetched.job.ctx = regs_disp_ring_cfg[ctl_ring_q].ctx;
+    fetched.job.ring = ctl_ring_q;
+  end
+
+  // A read that failed or met an abort does not count as fetched
+  assign push_slot = (ctl_state_q == CTL_PUSH) && !rsp_error_q && !aborting_q[ctl_ring_q];
+  assign ring_buf_push_valid = push_slot;
+  assign ring_buf_push_job = fetched;
+
+  // Ring events
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_event
+    logic own;
+
+    assign own = ctl_ring_q == RING_W'(ring);
+    assign head_advance[ring] = own && push_slot;
+    assign tail_advance[ring] = own && rsp_write_done;
+    assign fetch_error[ring] = own && (ctl_state_q == CTL_PUSH) && rsp_error_q;
+    assign write_error[ring] = own && rsp_write_done && dma_disp_rsp.error;
+    assign disp_regs_compl_written[ring] = own && rsp_write_done && !dma_disp_rsp.error;
+    assign disp_regs_ring_error[ring] = fetch_error[ring] || write_error[ring];
+  end
+
+  // Control sequence. The settle cycle lets fetch_ok_q see the new head
+  // before the next choice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_state_q    <= CTL_IDLE;
+      ctl_write_q    <= 1'b0;
+      ctl_ring_q     <= '0;
+      prefer_fetch_q <= 1'b0;
+      ctl_valid_q    <= 1'b0;
+      rsp_beat_q     <= 1'b0;
+      rsp_error_q    <= 1'b0;
+    end else begin
+      case (ctl_state_q)
+        CTL_IDLE: begin
+          if (choose_write) begin
+            ctl_write_q    <= 1'b1;
+            ctl_ring_q     <= cq_ring_entry.ring;
+            prefer_fetch_q <= 1'b1;
+            ctl_state_q    <= CTL_PREP;
+          end else if (choose_fetch) begin
+            ctl_write_q    <= 1'b0;
+            ctl_ring_q     <= fetch_grant_index;
+            prefer_fetch_q <= 1'b0;
+            ctl_state_q    <= CTL_PREP;
+          end
+        end
+        CTL_PREP: begin
+          if (prep_cancel) begin
+            ctl_state_q <= CTL_SETTLE;
+          end else begin
+            ctl_valid_q <= 1'b1;
+            ctl_state_q <= CTL_CMD;
+          end
+        end
+        CTL_CMD: begin
+          if (dma_disp_ctl_ready) begin
+            ctl_valid_q <= 1'b0;
+            rsp_beat_q  <= 1'b0;
+            rsp_error_q <= 1'b0;
+            ctl_state_q <= CTL_RSP;
+          end
+        end
+        CTL_RSP: begin
+          if (dma_disp_rsp_valid) begin
+            rsp_beat_q <= 1'b1;
+            rsp_error_q <= rsp_error_q || dma_disp_rsp.error ||
+                (dma_disp_rsp.last && !rsp_beat_q && !ctl_write_q);
+            if (dma_disp_rsp.last) ctl_state_q <= ctl_write_q ? CTL_SETTLE : CTL_PUSH;
+          end
+        end
+        CTL_PUSH: ctl_state_q <= CTL_SETTLE;
+        default:  ctl_state_q <= CTL_IDLE;
+      endcase
+    end
+  end
+
+endmodule
