@@ -133,7 +133,8 @@ one write and one read at a time.
      - RO
      - 0
      - [0] current job valid, [3:1] its ring, [4] pending job valid, [7:5] its
-       ring, [15:8] current context, [23:16] pending context
+       ring, [15:8] current context, [23:16] pending context; the fields of an
+       absent job read as zero
 
 Ring r (0 to 7) has sixteen words at 0x100 + 0x40 * r.
 
@@ -245,8 +246,9 @@ descriptors are fetched ahead of free cores.
 Each fetched descriptor gets exactly one completion record. Completions of one
 ring are written in the order its jobs finish, which may differ from the order
 of submission. A job's completion is written only after every host write of
-the job has had its response. ``CQ_TAIL`` increments and ``IRQ_STATUS``
-completion bit r is set once the record's write response has arrived.
+the job has had its response. ``CQ_TAIL`` increments once the record's write
+response has arrived, and ``IRQ_STATUS`` completion bit r is set when that
+response is OKAY.
 
 The phase bit of the record written for completion count i is 1 when
 ``(i >> SIZE)`` is even and 0 when it is odd. The host clears the queue before
@@ -465,8 +467,8 @@ down to 0, with the same m and t, and w = q - zeta[2m - 1 - g]::
     u = x[i], v = x[i + t]
     x[i] = u + v mod q, x[i + t] = mont(u - v mod q, w)
 
-and then x[i] = mont(x[i], f) for every i. With f = N^-1 * R mod q, ``INTT``
-undoes ``NTT``. After a ``PMUL`` or ``BASEMUL``, whose products carry R^-1,
+and then x[i] = mont(x[i], f) for every i. With f = 2^-L * R mod q, ``INTT``
+undoes ``NTT`` (for a complete transform, 2^-L = N^-1). After a ``PMUL`` or ``BASEMUL``, whose products carry R^-1,
 f = N^-1 * R^2 mod q gives the plain product.
 
 ``BASEMUL d, a, b`` follows an incomplete transform (L = log2 N - 1). For each
@@ -577,6 +579,9 @@ Abort
 -----
 
 Writing ``ABORT`` to an enabled ring stops its fetching and sets ``ABORTING``.
+The ``ENABLE`` bit of the same write is ignored, and so is ``ABORT`` written to
+a disabled ring and a clear of ``ENABLE`` while ``ABORTING``. A descriptor
+whose read is in flight when the abort arrives is dropped and not counted.
 Its jobs that have not started end ``ABORTED`` without running. Its running
 jobs stop issuing, their DMA and key traffic drains, and they end ``ABORTED``.
 Read bursts of an aborted job are drained and their data discarded. Write

@@ -162,8 +162,9 @@ module apy_host_regs
         if (abort_request && status.enabled) begin
           abort_start = !status.aborting;
         end else if (enable_request) begin
+          // ENABLE written again to an enabled ring changes nothing
           enable_start = enable_allowed;
-          refused = !enable_allowed;
+          refused = !enable_allowed && !status.enabled;
         end else begin
           enable_stop = status.enabled && !status.aborting;
         end
@@ -392,11 +393,11 @@ module apy_host_regs
     if ({1'b0, read_word} < 5'(CORES)) begin
       read_core = disp_regs_core_state[CORE_W'(read_word)];
       core_rdata[23:0] = {
-        read_core.pending_ctx,
-        read_core.current_ctx,
-        read_core.pending_ring,
+        read_core.pending_valid ? read_core.pending_ctx : 8'd0,
+        read_core.current_valid ? read_core.current_ctx : 8'd0,
+        read_core.pending_valid ? read_core.pending_ring : 3'd0,
         read_core.pending_valid,
-        read_core.current_ring,
+        read_core.current_valid ? read_core.current_ring : 3'd0,
         read_core.current_valid
       };
     end
