@@ -49,7 +49,11 @@ module apy_top
     input  logic [3:0]   m_axi_bid,
     input  logic [1:0]   m_axi_bresp,
     input  logic         m_axi_bvalid,
+    // RREADY and BREADY are the synchronized reset itself, high from the
+    // first cycle out of reset
+    /* verilator lint_off SYNCASYNCNET */
     output logic         m_axi_bready,
+    /* verilator lint_on SYNCASYNCNET */
     output logic [3:0]   m_axi_arid,
     output logic [63:0]  m_axi_araddr,
     output logic [7:0]   m_axi_arlen,

@@ -1,0 +1,444 @@
+// Burst issue of the DMA. Each core has a splitter for its current queue and
+// one for its seed queue, and the dispatcher's control port has a third kind.
+// Requesters are served round-robin one burst at a time, a core's seed burst
+// only while its current queue is empty. A burst takes a free tracking slot,
+// and a read that lands in a core first reserves landing credits for all of
+// its beats.
+module apy_dma_issue
+  import apy_pkg::*;
+  import apy_dma_pkg::*;
+#(
+    parameter int unsigned CORES = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // commands accepted from the core queues
+    input  logic                             cmd_issue_load_valid,
+    input  logic       [$clog2(2*CORES)-1:0] cmd_issue_load_requester,
+    // the tag stays in the command table
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_cmd_t                         cmd_issue_load_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [        ENTRY_W-1:0] cmd_issue_load_entry,
+    output logic       [        2*CORES-1:0] issue_cmd_idle,
+    output logic                             issue_cmd_burst_valid,
+    output logic       [        ENTRY_W-1:0] issue_cmd_burst_entry,
+    output logic                             issue_cmd_burst_last,
+    output logic       [    CMD_ENTRIES-1:0] issue_cmd_entry_busy,
+    input  logic       [          CORES-1:0] core_dma_cmd_valid,
+    input  logic                             cmd_issue_entry_free,
+    input  logic       [          CORES-1:0] cmd_issue_notice_wait,
+    input  logic       [          CORES-1:0] core_dma_abort_valid,
+    input  logic       [          CORES-1:0] core_dma_abort_job_id,
+    // dispatcher control port
+    input  logic                             disp_dma_ctl_valid,
+    output logic                             dma_disp_ctl_ready,
+    input  ctl_cmd_t                         disp_dma_ctl,
+    input  logic                             rd_issue_ctl_room,
+    // tracking slots
+    output slot_info_t [    BURST_SLOTS-1:0] issue_slot_info,
+    output logic       [    BURST_SLOTS-1:0] issue_slot_live,
+    output logic       [    BURST_SLOTS-1:0] issue_slot_aborted,
+    output logic                             issue_alloc_valid,
+    output logic       [         SLOT_W-1:0] issue_alloc_slot,
+    output slot_info_t                       issue_alloc_info,
+    output logic       [         BEAT_W-1:0] issue_alloc_data,
+    input  logic       [    BURST_SLOTS-1:0] rd_issue_free,
+    input  logic       [    BURST_SLOTS-1:0] wr_issue_free,
+    // landing credits
+    input  logic       [          CORES-1:0] core_dma_land_credit,
+    input  logic       [          CORES-1:0] rd_issue_refund,
+    input  logic       [          CORES-1:0] out_issue_land_take,
+    output logic       [          CORES-1:0] issue_land_avail
+);
+
+  localparam int unsigned CORE_REQUESTERS = 2 * CORES;
+  localparam int unsigned REQUESTERS = CORE_REQUESTERS + 1;
+  localparam int unsigned CTL = CORE_REQUESTERS;
+  localparam int unsigned REQ_W = $clog2(REQUESTERS);
+  localparam int unsigned CORE_REQ_W = $clog2(CORE_REQUESTERS);
+  localparam int unsigned ARB_W = $clog2(CORES + 1);
+  localparam int unsigned CORE_W = 4;
+  localparam int unsigned CORE_IDX_W = (CORES > 1) ? $clog2(CORES) : 1;
+  localparam int unsigned LAND_SUM_W = LAND_W + 2;
+
+  // Splitters, the last one serves the control port
+  logic       [     REQUESTERS-1:0]                   split_load;
+  logic       [     REQUESTERS-1:0][ HOST_BEAT_W-1:0] split_load_host_beat;
+  logic       [     REQUESTERS-1:0][BEAT_COUNT_W-1:0] split_load_beats;
+  logic       [     REQUESTERS-1:0][     LOCAL_W-1:0] split_load_local;
+  logic       [     REQUESTERS-1:0]                   split_load_key;
+  logic       [     REQUESTERS-1:0]                   split_issue;
+  logic       [     REQUESTERS-1:0]                   split_drop;
+  logic       [     REQUESTERS-1:0]                   split_busy;
+  logic       [     REQUESTERS-1:0]                   split_ready;
+  logic       [     REQUESTERS-1:0][ HOST_BEAT_W-1:0] split_host_beat;
+  logic       [     REQUESTERS-1:0][     LOCAL_W-1:0] split_local;
+  logic       [     REQUESTERS-1:0][ BURST_LEN_W-1:0] split_len;
+  logic       [     REQUESTERS-1:0]                   split_last;
+
+  // Command attributes per core requester
+  dma_op_e    [CORE_REQUESTERS-1:0]                   op_q;
+  logic       [CORE_REQUESTERS-1:0]                   job_id_q;
+  logic       [CORE_REQUESTERS-1:0][     ENTRY_W-1:0] entry_q;
+  logic       [CORE_REQUESTERS-1:0][             7:0] ctx_q;
+  logic                                               ctl_write_q;
+  logic       [         BEAT_W-1:0]                   ctl_data_q;
+  logic                                               ctl_accept;
+  logic                                               running_q;
+
+  // Arbitration
+  logic       [CORE_REQUESTERS-1:0]                   can_issue;
+  logic       [          CORES-1:0]                   current_empty;
+  logic       [            CORES:0]                   issue_request;
+  logic       [            CORES:0]                   issue_grant;
+  logic       [          ARB_W-1:0]                   issue_index;
+  logic       [          CORES-1:0]                   pick_seed;
+  logic                                               issue_fire;
+  logic                                               issue_ctl;
+  logic       [          REQ_W-1:0]                   issue_requester;
+  logic       [     CORE_REQ_W-1:0]                   issue_core_requester;
+  slot_info_t                                         issue_info;
+  logic       [    HOST_BEAT_W-1:0]                   issue_host_beat;
+  logic       [    BURST_LEN_W-1:0]                   issue_len;
+  logic       [        LOCAL_W-1:0]                   issue_local;
+  logic                                               issue_last;
+  logic                                               issue_lands;
+
+  // Slots and credits
+  slot_info_t [    BURST_SLOTS-1:0]                   slot_info_q;
+  logic       [    BURST_SLOTS-1:0]                   slot_live_q;
+  logic       [    BURST_SLOTS-1:0]                   slot_aborted_q;
+  logic       [    BURST_SLOTS-1:0]                   slot_free;
+  logic                                               slot_free_any;
+  logic       [         SLOT_W-1:0]                   slot_free_index;
+  logic       [          CORES-1:0][      LAND_W-1:0] land_q;
+  logic       [          CORES-1:0]                   prog_busy_q;
+  logic       [          CORES-1:0]                   land_spare;
+  logic       [          CORES-1:0]                   store_next;
+  logic       [          CORES-1:0]                   store_spare_q;
+  logic       [          CORES-1:0][      LAND_W-1:0] land_free;
+  logic       [          CORES-1:0]                   take_q;
+  logic       [          CORES-1:0]                   refund_q;
+  logic       [    BURST_SLOTS-1:0][       CORES-1:0] slot_store_core_q;
+
+  // Command loads
+  for (genvar r = 0; r < CORE_REQUESTERS; r++) begin : g_core_load
+    assign split_load[r] = cmd_issue_load_valid && (cmd_issue_load_requester == CORE_REQ_W'(r));
+    assign split_load_host_beat[r] = cmd_issue_load_cmd.host_addr[HOST_ADDR_W-1:BEAT_BYTES_W];
+    assign split_load_beats[r] = cmd_issue_load_cmd.beats;
+    assign split_load_local[r] = cmd_issue_load_cmd.local_addr;
+    assign split_load_key[r] = op_is_key(cmd_issue_load_cmd.op);
+
+    // Abort drops the splitter's remaining bursts
+    assign split_drop[r] = split_busy[r] && core_dma_abort_valid[r%CORES] &&
+        (job_id_q[r] == core_dma_abort_job_id[r%CORES]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_q[r]     <= DMA_HLOAD;
+        job_id_q[r] <= 1'b0;
+        entry_q[r]  <= '0;
+        ctx_q[r]    <= '0;
+      end else if (split_load[r]) begin
+        op_q[r]     <= cmd_issue_load_cmd.op;
+        job_id_q[r] <= cmd_issue_load_cmd.job_id;
+        entry_q[r]  <= cmd_issue_load_entry;
+        ctx_q[r]    <= cmd_issue_load_cmd.ctx;
+      end
+    end
+  end
+
+  assign issue_cmd_idle = ~split_busy[CORE_REQUESTERS-1:0];
+
+  // Control port, one command in the splitter at a time and none during reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign dma_disp_ctl_ready = running_q && !split_busy[CTL] && rd_issue_ctl_room;
+  assign ctl_accept = disp_dma_ctl_valid && dma_disp_ctl_ready;
+  assign split_load[CTL] = ctl_accept;
+  assign split_load_host_beat[CTL] = disp_dma_ctl.host_addr[HOST_ADDR_W-1:BEAT_BYTES_W];
+  assign split_load_beats[CTL] = disp_dma_ctl.write ? BEAT_COUNT_W'(1) :
+      BEAT_COUNT_W'(disp_dma_ctl.beats);
+  assign split_load_local[CTL] = '0;
+  assign split_load_key[CTL] = 1'b0;
+  assign split_drop[CTL] = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_write_q <= 1'b0;
+    end else if (ctl_accept) begin
+      ctl_write_q <= disp_dma_ctl.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_accept) ctl_data_q <= disp_dma_ctl.data;
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_split
+    apy_dma_split u_split (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .load_valid     (split_load[r]),
+        .load_host_beat (split_load_host_beat[r]),
+        .load_beats     (split_load_beats[r]),
+        .load_local_addr(split_load_local[r]),
+        .load_key       (split_load_key[r]),
+        .issue          (split_issue[r]),
+        .drop           (split_drop[r]),
+        .busy           (split_busy[r]),
+        .ready          (split_ready[r]),
+        .host_beat      (split_host_beat[r]),
+        .local_addr     (split_local[r]),
+        .burst_len      (split_len[r]),
+        .last_burst     (split_last[r])
+    );
+  end
+
+  // The output can take one landing credit in the same cycle as a reservation,
+  // for a notice or a scratchpad read. While a core may have either kind
+  // waiting, its reservations leave one credit spare. The flags are registered
+  // and cover the slot allocated in the cycle before.
+  always_comb begin
+    store_next = '0;
+    for (int s = 0; s < BURST_SLOTS; s++) begin
+      if (slot_live_q[s]) store_next = store_next | slot_store_core_q[s];
+    end
+    if (issue_fire && !issue_ctl && (issue_info.op == DMA_HSTORE)) begin
+      store_next[issue_info.core[CORE_IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_spare_q <= '0;
+    else store_spare_q <= store_next;
+  end
+
+  assign land_spare = cmd_issue_notice_wait | store_spare_q;
+
+  // Resources each core requester needs for its next burst
+  for (genvar r = 0; r < CORE_REQUESTERS; r++) begin : g_can
+    localparam int unsigned CORE = r % CORES;
+    logic lands;
+    logic land_ok;
+    logic prog_ok;
+
+    assign lands = op_lands(op_q[r]);
+    assign land_ok = !lands || (land_spare[CORE] ? (land_free[CORE] > LAND_W'(split_len[r])) :
+        (land_free[CORE] >= LAND_W'(split_len[r])));
+    assign prog_ok = (op_q[r] != DMA_PROG) || !prog_busy_q[CORE];
+    assign can_issue[r] = split_ready[r] && land_ok && prog_ok;
+  end
+
+  // A current command that waits for a table entry does not hold back the
+  // seed burst, because the seed command may be what holds the last entry.
+  for (genvar c = 0; c < CORES; c++) begin : g_core_request
+    assign current_empty[c] = !split_busy[c] && !(core_dma_cmd_valid[c] && cmd_issue_entry_free);
+    assign pick_seed[c] = !can_issue[c];
+    assign issue_request[c] = slot_free_any && !core_dma_abort_valid[c] &&
+        (can_issue[c] || (current_empty[c] && can_issue[CORES+c]));
+  end
+
+  assign issue_request[CORES] = slot_free_any && split_ready[CTL];
+
+  apy_rr_arb #(
+      .N(CORES + 1)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (issue_request),
+      .advance    (1'b1),
+      .grant      (issue_grant),
+      .grant_index(issue_index)
+  );
+
+  assign issue_fire = |issue_request;
+  assign issue_ctl  = issue_grant[CORES];
+
+  always_comb begin
+    issue_requester      = REQ_W'(CTL);
+    issue_core_requester = '0;
+    for (int c = 0; c < CORES; c++) begin
+      if (issue_grant[c]) begin
+        issue_requester      = pick_seed[c] ? REQ_W'(CORES + c) : REQ_W'(c);
+        issue_core_requester = pick_seed[c] ? CORE_REQ_W'(CORES + c) : CORE_REQ_W'(c);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_issue
+    assign split_issue[r] = issue_fire && (issue_requester == REQ_W'(r));
+  end
+
+  // Splitter state of the granted requester
+  always_comb begin
+    issue_host_beat = '0;
+    issue_len       = '0;
+    issue_local     = '0;
+    issue_last      = 1'b0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (split_issue[r]) begin
+        issue_host_beat = split_host_beat[r];
+        issue_len       = split_len[r];
+        issue_local     = split_local[r];
+        issue_last      = split_last[r];
+      end
+    end
+  end
+
+  // Slot record of the granted burst
+  always_comb begin
+    issue_info            = '0;
+    issue_info.host_beat  = issue_host_beat;
+    issue_info.len        = issue_len;
+    issue_info.local_addr = issue_local;
+    if (issue_ctl) begin
+      issue_info.write    = ctl_write_q;
+      issue_info.ctl      = 1'b1;
+      issue_info.ctl_last = split_last[CTL];
+      issue_info.op       = ctl_write_q ? DMA_HSTORE : DMA_HLOAD;
+    end else begin
+      issue_info.write  = op_is_write(op_q[issue_core_requester]);
+      issue_info.op     = op_q[issue_core_requester];
+      issue_info.core   = CORE_W'(issue_index);
+      issue_info.job_id = job_id_q[issue_core_requester];
+      issue_info.entry  = entry_q[issue_core_requester];
+      issue_info.ctx    = ctx_q[issue_core_requester];
+    end
+  end
+
+  assign issue_lands = issue_fire && !issue_ctl && op_lands(issue_info.op);
+  assign issue_cmd_burst_valid = issue_fire && !issue_ctl;
+  assign issue_cmd_burst_entry = issue_info.entry;
+  assign issue_cmd_burst_last = issue_last;
+
+  // Lowest free slot
+  always_comb begin
+    slot_free_any   = 1'b0;
+    slot_free_index = '0;
+    for (int s = BURST_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_live_q[s]) begin
+        slot_free_any   = 1'b1;
+        slot_free_index = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign slot_free = rd_issue_free | wr_issue_free;
+
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_slot
+    logic alloc;
+    logic abort_hit;
+
+    assign alloc = issue_fire && (slot_free_index == SLOT_W'(s));
+    always_comb begin
+      abort_hit = 1'b0;
+      for (int c = 0; c < CORES; c++) begin
+        if (core_dma_abort_valid[c] && (slot_info_q[s].core == CORE_W'(c)) &&
+            (slot_info_q[s].job_id == core_dma_abort_job_id[c])) begin
+          abort_hit = 1'b1;
+        end
+      end
+    end
+
+    // Scratchpad reads of a store burst take landing credits of its core
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_store_core_q[s] <= '0;
+      end else if (alloc) begin
+        slot_store_core_q[s] <= '0;
+        if (!issue_ctl && (issue_info.op == DMA_HSTORE)) begin
+          slot_store_core_q[s][issue_info.core[CORE_IDX_W-1:0]] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_live_q[s]    <= 1'b0;
+        slot_aborted_q[s] <= 1'b0;
+        slot_info_q[s]    <= '0;
+      end else if (alloc) begin
+        slot_live_q[s]    <= 1'b1;
+        slot_aborted_q[s] <= 1'b0;
+        slot_info_q[s]    <= issue_info;
+      end else begin
+        if (slot_free[s]) slot_live_q[s] <= 1'b0;
+        if (slot_live_q[s] && !slot_info_q[s].ctl && abort_hit) slot_aborted_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  assign issue_slot_info    = slot_info_q;
+  assign issue_slot_live    = slot_live_q;
+  assign issue_slot_aborted = slot_aborted_q;
+  assign issue_alloc_valid  = issue_fire;
+  assign issue_alloc_slot   = slot_free_index;
+  assign issue_alloc_info   = issue_info;
+  assign issue_alloc_data   = ctl_data_q;
+
+  // Commands that still own a slot
+  always_comb begin
+    issue_cmd_entry_busy = '0;
+    for (int s = 0; s < BURST_SLOTS; s++) begin
+      if (slot_live_q[s] && !slot_info_q[s].ctl) begin
+        issue_cmd_entry_busy[slot_info_q[s].entry] = 1'b1;
+      end
+    end
+  end
+
+  // Landing credits and program order per core. A credit taken by the output
+  // is subtracted one cycle late, to keep the output's arbitration off this
+  // adder, so every check looks at the count less that pending take.
+  for (genvar c = 0; c < CORES; c++) begin : g_core
+    logic reserve;
+    logic prog_issue;
+    logic prog_free;
+    // The carry bits only matter if the count leaves its range, which the
+    // bound checker watches on land_q.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LAND_SUM_W-1:0] land_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign reserve = issue_lands && (issue_index == ARB_W'(c));
+    assign land_next = LAND_SUM_W'(land_q[c]) + LAND_SUM_W'(core_dma_land_credit[c]) +
+        LAND_SUM_W'(refund_q[c]) - LAND_SUM_W'(take_q[c]) -
+        (reserve ? LAND_SUM_W'(issue_info.len) : '0);
+    assign land_free[c] = land_q[c] - LAND_W'(take_q[c]);
+
+    // Program beats must reach the sequencer in order, so one program burst
+    // per core is in flight at a time.
+    assign prog_issue = reserve && (issue_info.op == DMA_PROG);
+    always_comb begin
+      prog_free = 1'b0;
+      for (int s = 0; s < BURST_SLOTS; s++) begin
+        if (slot_free[s] && !slot_info_q[s].ctl && (slot_info_q[s].op == DMA_PROG) &&
+            (slot_info_q[s].core == CORE_W'(c))) begin
+          prog_free = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        land_q[c]      <= LAND_W'(LANDING_CREDITS);
+        take_q[c]      <= 1'b0;
+        refund_q[c]    <= 1'b0;
+        prog_busy_q[c] <= 1'b0;
+      end else begin
+        land_q[c]   <= LAND_W'(land_next);
+        take_q[c]   <= out_issue_land_take[c];
+        refund_q[c] <= rd_issue_refund[c];
+        if (prog_issue) prog_busy_q[c] <= 1'b1;
+        else if (prog_free) prog_busy_q[c] <= 1'b0;
+      end
+    end
+
+    assign issue_land_avail[c] = (land_free[c] != '0);
+  end
+
+endmodule
