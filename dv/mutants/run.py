@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Apply each planted fault of the table to a copy of the RTL and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+
+
+def rewrite_list(source, target, copy):
+    lines = []
+    for line in (ROOT / source).read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("rtl/"):
+            line = str(copy / stripped)
+        lines.append(line)
+    target.write_text("\n".join(lines) + "\n")
+
+
+def run(cmd, log, timeout):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write("\nwall-clock time-out\n")
+            return None
+
+
+def expand(template, fill):
+    words = []
+    for word in template.split():
+        key = word.strip("{}")
+        words += fill[key] if word.startswith("{") and key in fill else [word]
+    return words
+
+
+def one(row, args):
+    work = pathlib.Path(args.build) / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    copy = work / "tree"
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    path = copy / row["file"]
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].replace("\t", " ") != row["old"]:
+        return row["id"], "line gone"
+    lines[number - 1] = row["new"]
+    path.write_text("\n".join(lines))
+
+    kind, name = row["test"].split(":", 1)
+    if kind == "unit":
+        rewrite_list(f"dv/unit/{name}/files.f", work / "files.f", copy)
+        files = ["-f", str(work / "files.f")]
+        top, plus, seed = f"tb_{name}", [], "1"
+    else:
+        rewrite_list("rtl/apy.f", work / "apy.f", copy)
+        meta = dict(l.split(None, 1) for l in (pathlib.Path(args.vectors) / name / "meta.txt").read_text().splitlines() if l.strip())
+        files = ["-f", str(work / "apy.f"), "-f", "dv/tb/tb.f",
+                 f"+define+APY_CORES={meta['cores'].strip()}", f"+define+APY_LANES={meta['lanes'].strip()}"]
+        top, seed = "tb_top", meta.get("seed", "1").strip()
+        plus = [f"+vectors={pathlib.Path(args.vectors) / name}", f"+seed={seed}"]
+
+    fill = {"files": files, "top": [top], "seed": [seed], "plus": plus}
+    if run(expand(args.sim_lint, fill), work / "build.log", args.timeout) != 0:
+        return row["id"], "build error"
+    code = run(expand(args.sim, fill), work / "run.log", args.timeout)
+    if code is None:
+        return row["id"], "survived (wall-clock time-out)"
+    text = (work / "run.log").read_text(errors="replace")
+    passed = code == 0 and re.search(r"\bPASS\b", text) and not re.search(r"\bFAIL\b", text)
+    return row["id"], "survived" if passed else "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--vectors", required=True)
+    parser.add_argument("--sim", required=True, help="run template")
+    parser.add_argument("--sim-lint", required=True, help="build-only template")
+    parser.add_argument("--enabled", default=str(ROOT / "dv/mutants/enabled.txt"))
+    parser.add_argument("--waived", default=str(ROOT / "dv/mutants/waived.txt"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    enabled = [l.split("#")[0].strip() for l in pathlib.Path(args.enabled).read_text().splitlines()]
+    enabled = [e for e in enabled if e]
+    waived = set()
+    if pathlib.Path(args.waived).exists():
+        waived = {l.split()[0] for l in pathlib.Path(args.waived).read_text().splitlines() if l.strip() and not l.startswith("#")}
+    with open(args.table) as handle:
+        rows = [r for r in csv.DictReader(handle, delimiter="\t") if r["file"] in enabled]
+    pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, result in pool.map(lambda r: one(r, args), rows):
+            note = ""
+            if result != "killed":
+                if ident in waived:
+                    note = " (waived)"
+                else:
+                    bad += 1
+            print(f"{ident} {result}{note}", flush=True)
+    print(f"{len(rows)} mutants run, {bad} not killed and not waived")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
