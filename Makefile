@@ -1,6 +1,7 @@
 # Apiary-NTT build and test entry points
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD       ?= build
 VENV        := $(BUILD)/venv
@@ -75,7 +76,8 @@ top: vectors
 
 # Protocol models, outside CI
 model:
-	dv/murphi/run.sh $(BUILD)/murphi
+	command -v rumur > /dev/null || apt-get install -y -qq rumur
+	MODEL_BUILD_DIR=$(CURDIR)/$(BUILD)/murphi dv/murphi/run.sh
 
 # Planted faults: the table is drawn once, then every row runs against its test
 mutants-draw:

@@ -49,7 +49,11 @@ def one(row, args):
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].replace("\t", " ") != row["old"]:
-        return row["id"], "line gone"
+        # The line may have moved since the draw: take it where it is now
+        matches = [i + 1 for i, text in enumerate(lines) if text.replace("\t", " ") == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone"
+        number = matches[0]
     lines[number - 1] = row["new"]
     path.write_text("\n".join(lines))
 
@@ -61,13 +65,16 @@ def one(row, args):
     else:
         rewrite_list("rtl/apy.f", work / "apy.f", copy)
         meta = dict(l.split(None, 1) for l in (pathlib.Path(args.vectors) / name / "meta.txt").read_text().splitlines() if l.strip())
-        files = ["-f", str(work / "apy.f"), "-f", "dv/tb/tb.f",
+        files = ["-f", str(work / "apy.f"), "-f", "dv/bind/bind.f", "-f", "dv/tb/tb.f",
                  f"+define+APY_CORES={meta['cores'].strip()}", f"+define+APY_LANES={meta['lanes'].strip()}"]
         top, seed = "tb_top", meta.get("seed", "1").strip()
         plus = [f"+vectors={pathlib.Path(args.vectors) / name}", f"+seed={seed}"]
 
     fill = {"files": files, "top": [top], "seed": [seed], "plus": plus}
     if run(expand(args.sim_lint, fill), work / "build.log", args.timeout) != 0:
+        return row["id"], "build error"
+    if kind == "top" and run(["slang", "--quiet", "-f", str(work / "apy.f"), "--top", "apy_top"],
+                             work / "lint.log", args.timeout) != 0:
         return row["id"], "build error"
     code = run(expand(args.sim, fill), work / "run.log", args.timeout)
     if code is None:

@@ -1,0 +1,37 @@
+# Apiary-NTT constraints, one clock at 400 MHz
+# The ASAP7 standard cell libraries count time in picoseconds and
+# capacitance in femtofarads, and the first library read sets the units.
+
+set clock_period 2500.0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets
+# The AXI ports are taken to be registered on the far side, so we give the
+# outside a fifth of the period each way and a small hold margin.
+set input_delay_max [expr {0.2 * $clock_period}]
+set input_delay_min 20.0
+set output_delay_max [expr {0.2 * $clock_period}]
+set output_delay_min -20.0
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Fan-out limit, so that synthesis builds the trees it times
+set_max_fanout 24 [current_design]
+
+# Reset recovery
+# Until placement the synchronized reset is one unbuffered net that reaches
+# every flop, so its recovery check says nothing about the chip, and we time
+# data pins only. Once the reset net is buffered, read this file again with
+# APY_TIME_RESET set to 1 to time the asynchronous pins too.
+if {![info exists ::env(APY_TIME_RESET)] || !$::env(APY_TIME_RESET)} {
+  set_false_path -to [all_registers -async_pins]
+}
