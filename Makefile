@@ -17,7 +17,7 @@ ELAB_BUILDS ?= 8:4 1:2
 
 UNIT_TESTS  := lane agen
 
-.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean
+.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare
 
 all: lint test elab
 
@@ -46,7 +46,7 @@ elab:
 	  $(call elab_run,apy_top,rtl/apy.f,-G CORES=$$cores -G LANES=$$lanes) || exit 1; \
 	done
 
-test: model-test unit top
+test: model-test unit top perf
 
 model-test: venv
 	$(PY) dv/model/test_model.py
@@ -66,6 +66,22 @@ unit:
 	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
 	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
 	done
+
+# Figures of the default build from the top-level logs, and the constant-time pair
+perf: top ct-compare
+	$(PY) dv/perf_report.py --build $(BUILD)/top --trace-a $(BUILD)/ct/ct_a.trace \
+	  --trace-b $(BUILD)/ct/ct_b.trace --out $(BUILD)/top/results.txt
+
+# Manager-port handshakes of ct_a and ct_b, compared cycle by cycle
+ct-compare: vectors
+	@mkdir -p $(BUILD)/ct
+	@for test in ct_a ct_b; do \
+	  rm -f $(BUILD)/ct/$$test.trace; \
+	  $(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/ct --sim "$(SIM_TEMPLATE)" \
+	    --simulators sim --tests $$test --extra "+trace=$(BUILD)/ct/$$test.trace" || exit 1; \
+	done
+	$(PY) dv/perf_report.py --trace-a $(BUILD)/ct/ct_a.trace --trace-b $(BUILD)/ct/ct_b.trace \
+	  --out $(BUILD)/ct/results.txt
 
 vectors: venv
 	$(PY) dv/model/gen_vectors.py --out $(BUILD)/vectors --test all

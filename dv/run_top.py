@@ -49,6 +49,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--rtl", default="rtl/apy.f")
     parser.add_argument("--extra", default="")
+    parser.add_argument("--verilator-max-cores", type=int, default=2,
+                        help="Verilator builds only up to this many cores, to keep its compile time short")
     parser.add_argument("--bind", default="dv/bind/bind.f")
     parser.add_argument("--tb", default="dv/tb/tb.f")
     args = parser.parse_args()
@@ -81,6 +83,8 @@ def main():
     binaries = {}
     if "verilator" in simulators:
         for cores, lanes in configs:
+            if cores > args.verilator_max_cores:
+                continue
             obj = build / f"verilator_c{cores}_l{lanes}"
             cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-O2", "-j", str(args.jobs), "--top-module", "tb_top", "-Mdir", str(obj),
@@ -104,7 +108,7 @@ def main():
                     key = word.strip("{}")
                     cmd += fill[key] if word.startswith("{") and key in fill else [word]
                 jobs.append((name, "sim", cmd, build / f"{name}.sim.log"))
-            if "verilator" in simulators:
+            if (cores, lanes) in binaries:
                 cmd = [str(binaries[(cores, lanes)]), f"+verilator+seed+{seed}", *plus]
                 jobs.append((name, "verilator", cmd, build / f"{name}.verilator.log"))
 

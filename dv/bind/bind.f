@@ -12,3 +12,4 @@ dv/bind/apy_noc_sva.sv
 dv/bind/apy_seq_sva.sv
 dv/bind/apy_spad_sva.sv
 dv/bind/apy_twiddle_sva.sv
+dv/bind/apy_perf_monitor.sv

@@ -1,4 +1,5 @@
 dv/tb/tb_pkg.sv
+dv/tb/tb_trace.sv
 dv/tb/tb_axil_driver.sv
 dv/tb/tb_host_mem.sv
 dv/tb/tb_write_checker.sv
