@@ -63,7 +63,7 @@ catcher() {
 if [[ ! -f "$table" ]]; then
   printf 'id\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
 fi
-next=$(($(wc -l < "$table")))
+next=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 { pick control "$half"; pick other "$((count - half))"; } | while IFS=$'\t' read -r class file line text; do
   fault=$(mutate "$text")
   old=${fault%%$'\t'*}

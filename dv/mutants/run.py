@@ -93,15 +93,22 @@ def main():
     parser.add_argument("--sim-lint", required=True, help="build-only template")
     parser.add_argument("--enabled", default=str(ROOT / "dv/mutants/enabled.txt"))
     parser.add_argument("--waived", default=str(ROOT / "dv/mutants/waived.txt"))
+    parser.add_argument("--equivalent", default=str(ROOT / "dv/mutants/equivalent.txt"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
     enabled = [l.split("#")[0].strip() for l in pathlib.Path(args.enabled).read_text().splitlines()]
     enabled = [e for e in enabled if e]
-    waived = set()
-    if pathlib.Path(args.waived).exists():
-        waived = {l.split()[0] for l in pathlib.Path(args.waived).read_text().splitlines() if l.strip() and not l.startswith("#")}
+    def ids(path):
+        if not pathlib.Path(path).exists():
+            return set()
+        return {l.split()[0] for l in pathlib.Path(path).read_text().splitlines() if l.strip() and not l.startswith("#")}
+
+    waived = ids(args.waived)
+    equivalent = ids(args.equivalent)
+    if len(waived) > 2:
+        sys.exit("at most two planted faults may be waived")
     with open(args.table) as handle:
         rows = [r for r in csv.DictReader(handle, delimiter="\t") if r["file"] in enabled]
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
@@ -109,8 +116,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, result in pool.map(lambda r: one(r, args), rows):
             note = ""
-            if result != "killed":
-                if ident in waived:
+            if result == "build error" or result == "line gone":
+                note = " (row leaves the table)"
+            elif result != "killed":
+                if ident in equivalent:
+                    note = " (proved equivalent)"
+                elif ident in waived:
                     note = " (waived)"
                 else:
                     bad += 1
