@@ -1,0 +1,254 @@
+Apiary-NTT architecture
+=======================
+
+Apiary-NTT takes jobs from rings in host memory and runs each one on a core.
+A job is a short program of transforms, pointwise operations and data moves
+over three polynomial slots in the core's scratchpad, the host's buffers and
+a shared key memory. The default build has eight cores of four butterfly
+lanes. Everything runs on one clock with a 400 MHz target, and every unit
+named below is one or a few ``apy_`` modules under ``rtl/``.
+
+::
+
+             AXI4-Lite                                AXI4 256-bit manager
+                 |                                             |
+        +--------v---------+   descriptors, completions  +-----v-----+
+        | apy_host_regs    |<--------------------------->|  apy_dma  |
+        | apy_dispatch     |        control port         | 16 bursts |
+        +--+------------+--+                             +--+----+---+
+   jobs,   |            | irq                 commands,     |    |
+   abort   |                                  landing credits    |
+        +--v--------------------------------------------------------v--+
+        |        apy_noc: request plane and response plane             |
+        +--+-----------+-----------+-------------+-----------------+----+
+           |           |           |             |                 |
+       +---v---+   +---v---+   +---v---+   +-----v-----+     +-----v-----+
+       | core0 |   | core1 |...| coreN |   | key bank0 | ... | key bank15|
+       +-------+   +-------+   +-------+   +-----------+     +-----------+
+
+   apy_core: apy_seq -> apy_exec (apy_agen, apy_lane x LANES) <-> apy_spad
+             apy_twiddle, apy_mover (target port), apy_keyport (initiator)
+
+What is visible at the ports and registers is specified in the interface
+specification. This document explains how the inside works.
+
+A job from start to end
+-----------------------
+
+The host writes descriptors into a ring and bumps ``SQ_TAIL``. The dispatcher
+serves rings round-robin and reads a descriptor through the DMA's control
+port as soon as the ring's fetched but unfinished jobs are fewer than its free
+completion entries, so a completion entry is always waiting for every job it
+holds. It checks the descriptor, stamps it with the ring's context and keeps
+it in a four-entry buffer until a core can take it. A job goes to an idle
+core first and otherwise to a core whose pending slot is empty. The
+dispatcher also picks the job's one-bit job identifier, which differs from
+that of the other job resident on the core and stays with the job when it is
+promoted from pending to current.
+
+As soon as a core accepts a job, current or pending, it asks the DMA for the
+job's seeds on its lower-priority seed queue, so a pending job's seeds arrive
+while the current job runs. When the job becomes current, the sequencer binds
+its context, clears the three slot written bits, starts its cycle counter and
+starts fetching the program. Instructions issue in order as the scoreboard
+allows, and the job ends when its last instruction has completed and every
+notice from the DMA has arrived. The core then hands a job end record to the
+dispatcher, which writes the completion through the control port and bumps
+``CQ_TAIL`` when the write response arrives.
+
+Core sequencer
+--------------
+
+The sequencer borrows the front end of an in-order processor, without any of
+its branch prediction. Program beats (four instructions each) are fetched by
+DMA commands as space frees in a 16-entry instruction queue, one command in
+flight, never across a 4 KiB page, so fetch runs ahead of issue. A beat is
+handed to issue only after its command's notice reports success.
+
+The head instruction is decoded and checked in one stage and issued in the
+next. The checks are those of the interface specification's ILLEGAL rule,
+including the slot written bits. A refused instruction stops issue, and the
+job ends ILLEGAL once what was already issued has drained.
+
+The scoreboard has eight entries and seven resources: the three slots, the
+three host buffers and the key memory. An instruction issues when its unit
+can take it and no entry in flight holds a read-after-write, write-after-write
+or write-after-read hazard with it. Write-after-read matters here because a
+store keeps reading its slot long after it issued. The host buffers are
+resources because AXI does not order a read behind a write, so an ``HLOAD``
+must wait for an earlier ``HSTORE`` to the same buffer to have its last write
+response. The key memory is one resource, so key writes and reads of a job
+keep program order.
+
+DMA commands carry a four-bit tag, {generation, index}. Index 0 is program
+fetch, 1 to 5 are the instruction entries and 6 + job identifier is the seed
+fetch. The generation bit flips with every job that takes a job identifier,
+so a late notice of an aborted job is ignored.
+
+Compute pipeline
+----------------
+
+``apy_exec`` holds two compute streams, so two independent transforms (or a
+transform and a pointwise operation) on different slots interleave layer by
+layer, and each hides the other's drain. Each stream owns an address
+generator that walks its command's issue steps and a second generator that
+runs ahead and feeds a small FIFO of twiddle requests. The twiddle latency is
+therefore hidden behind the layer barrier instead of adding to it.
+
+An issue step reads the scratchpad three cycles after issue, passes through
+the lanes and writes back 17 cycles after issue. A transform waits at each
+layer boundary until the previous layer's writes have landed, which costs
+about 14 issue cycles, and ``BASEMUL``'s second pass waits for its first pass
+the same way. With LANES = 4 a layer of N = 1,024 has 128 issue steps, so one
+transform keeps the lanes about 90% busy.
+
+Each butterfly lane (``apy_lane``) is nine stages deep in every mode. The
+first stage selects operands and does the additions that need no product, the
+next seven are the Montgomery multiplier, and the last adds the product and
+corrects by mask. The multiplier (``apy_mont_mul``) splits each 32 by 32
+product into 16 by 16 partial products registered in one stage and summed in
+the next, so no stage holds more than one multiply or one carry-propagate
+add. Every result is canonical in [0, q), so nothing grows across layers, and
+nothing in the lane branches on data.
+
+Scratchpad and address generator
+--------------------------------
+
+Each core has eight banks of 768 words of 64 bits, two coefficients a word,
+behind ``apy_ram_1r1w``. In the ASAP7 build a bank is six 128x64 register-file
+macros. Coefficient pair j of slot p sits in bank B(j), the XOR of the 3-bit
+digits of j, at row p * 256 + (j >> 3).
+
+In layer s of a transform one issue step covers a cube of 2 * LANES
+coefficients whose indices differ in bit s and in log2 LANES further bits.
+When s is not 0 the generator includes bit 0 of the index, so whole words are
+read, and it picks the other bits of j so that their positions have distinct
+residues mod 3. Those
+bits feed different bits of B(j), so the words of one step lie in different
+banks at every N and every LANES. Further bits are taken from the lowest
+available, so the step's twiddles are consecutive entries of one aligned
+group of eight. For example, at LANES = 4 in layer s = 3 a step varies bits
+0, 1 and 3 of the index: the two halves of each word, and bits 0 and 2 of j,
+which feed different bits of B(j). Results return to the words they
+came from, so writes are conflict-free as well, and the forward transform's
+bit-reversed output is consumed as it stands by the inverse. There is no
+reordering pass.
+
+Pointwise operations read the a group in one cycle and the b group in the
+next into an operand buffer, giving LANES results a cycle. ``BASEMUL`` pass
+two uses the lanes' MAC2 mode over linked pairs of cycles.
+
+The compute pipeline always wins a bank port. The movers get a port in any
+cycle the compute pipeline leaves it free, and a word that has waited 16
+cycles for its bank makes the pipeline skip one issue step. A read of a row
+in the cycle it is written returns the old contents, which the scoreboard
+never lets a program observe.
+
+Twiddle store
+-------------
+
+The twiddles are not kept as a table. ``apy_twiddle`` holds two seed buffers
+of 64 A entries and 64 B entries, one per resident job (indexed by the job
+identifier), and computes zeta[k] = mont(A[k_lo], B[k_hi]) on request with one
+Montgomery multiplier per lane. Because a step's twiddles are consecutive
+entries of an aligned group of eight, they share one B entry and one row of
+eight A entries, which keeps the read muxes small. The answer comes nine
+cycles after the request, negated by mask for the inverse transform and for
+odd ``BASEMUL`` pairs.
+
+This costs LANES multipliers per core, and in return there is no expansion
+before a job starts, no tag to get wrong and nothing left over from another
+tenant. Seeds are 16 beats per job, read for every job.
+
+Network
+-------
+
+``apy_noc`` has two planes built from one module (``apy_noc_plane``). On the
+request plane the initiators are the cores and the DMA and the targets are
+the sixteen key banks and the cores' target ports. The response plane runs
+the other way, so a response never waits behind a request. Flits are 256 bits
+with a header of source, destination, type, context, job identifier, tag,
+address, fault and last. The plane overwrites the source field with the port
+a flit came in on, so a response always returns to the real requester.
+
+Every input has a four-flit FIFO, and its sender holds a credit counter for
+it. Every output arbitrates round-robin among inputs with a flit for it and
+holds a credit counter for its receiver's FIFO. Credits return one cycle
+after the pop. A flit valid at an input appears at the output two cycles
+later when nothing is queued. Key-line writes and read responses are two-flit
+packets: the output stays locked until the last flit, and an input starts a
+packet only when its second flit is already queued or arrives in the same
+cycle (senders send both flits back to back, which is asserted). With that
+rule a head flit waits for at most one packet of each other input, so at most
+2 * (inputs - 1) cycles in which its output has credit: 16 cycles on the
+request plane and 46 on the response plane at eight cores.
+
+A target accepts a read only while it can place the response, and every
+initiator reserves room for a response before it sends the request. Those two
+rules keep the planes from deadlocking each other.
+
+Key memory
+----------
+
+Line address bits 3:0 choose one of sixteen banks, so a polynomial spreads
+over all of them. A bank (``apy_keymem_bank``) is 256 lines of 512 bits in
+two 256x256 single-port macros behind ``apy_ram_1rw``, with its 256 tags in
+flops, and performs one access a cycle. The tag is compared in the cycle the
+macro is read, and in the next cycle the data is zero-masked into the bank's
+response register, so a read sees one state of the line, never a mix.
+
+The unloaded read takes eight cycles from the request handshake at the
+initiator's port to the handshake of the second response flit: one in the
+initiator's output register, two through the request plane, one for the
+macro access, one into the response register, two through the response plane
+and one for the second flit.
+
+After reset every bank writes zeros and tag free into all 256 lines, which
+takes 256 cycles, and requests wait in the bank's receive FIFO meanwhile. A
+release sweep walks every line again and clears those tagged with the
+released context, taking the bank at least every other cycle and spending no
+access on lines of other contexts. A request that reaches a line before the
+sweep step sees the old owner, and one that comes after sees a free line.
+
+DMA
+---
+
+The DMA serves the dispatcher's control port and two queues per core: one for
+the current job and one, at lower priority, for a pending job's seed fetch.
+Commands are split into INCR bursts of at most 16 beats that never cross
+4 KiB, and up to sixteen bursts are in flight, each in a tracking slot whose
+index is its AXI ID.
+
+Read data never stalls the bus. A read burst is issued only when its
+destination has room reserved for every beat: a landing credit in the core's
+target-port FIFO for each flit the DMA will send there (the core returns one
+per flit it pops), or the DMA's own key-line assembly storage. Key lines are
+assembled per burst and go out as one two-flit packet once both beats are in,
+because read data of different IDs may interleave. Writes pull their data
+into a buffer first and send AW only when every beat of the burst is there,
+so W never stalls either.
+
+Every command of a core ends with a notice flit to the core's target port.
+It travels behind the data of a load on the same path, so when it arrives the
+data has arrived too, and the mover passes it on only after every earlier
+word has been written to the scratchpad. The notice of a store or key store
+is sent after the last write response.
+
+Host port and dispatcher
+------------------------
+
+``apy_host_regs`` is the AXI4-Lite register file. It performs a write once
+both its address and data are held and answers a read from one registered
+mux a cycle later. Its readies are gated by reset, so the port takes a
+transfer in the first cycle after reset. ``apy_dispatch`` and its per-ring
+engines (``apy_dispatch_ring``) run the rings, the descriptor buffer, core
+selection, completions, release checks and abort. One control command (a
+descriptor read or a completion write) is in flight at a time.
+
+Reset
+-----
+
+There is one clock and one active-low reset, asserted asynchronously and
+released through ``apy_rst_sync``. Every control flop is reset. Data-path
+flops and RAM contents are not, and no value of theirs is used before it is
+written, which the random-initial-state runs check.
