@@ -17,6 +17,8 @@ ELAB_BUILDS ?= 8:4 1:2
 
 UNIT_TESTS  := lane agen
 
+include dv/coverage/coverage.mk
+
 .PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare
 
 all: lint test elab
@@ -59,10 +61,11 @@ unit:
 	    || { tail -20 $(BUILD)/unit/$$unit.sim.log; exit 1; }; \
 	  grep -q PASS $(BUILD)/unit/$$unit.sim.log || { echo "no PASS line"; exit 1; }; \
 	  echo "unit $$unit (verilator)"; \
-	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -f dv/unit/$$unit/files.f \
-	    --top-module tb_$$unit -Mdir $(BUILD)/unit/$$unit.obj > $(BUILD)/unit/$$unit.build.log 2>&1 \
-	    || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
-	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
+	    -f dv/unit/$$unit/files.f --top-module tb_$$unit -Mdir $(BUILD)/unit/$$unit.obj \
+	    > $(BUILD)/unit/$$unit.build.log 2>&1 || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
+	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit +verilator+coverage+file+$(BUILD)/unit/$$unit.coverage.dat \
+	    > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
 	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
 	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
 	done
@@ -88,7 +91,7 @@ vectors: venv
 
 top: vectors
 	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/top --sim "$(SIM_TEMPLATE)" \
-	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS)
+	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS) --coverage
 
 # Protocol models, outside CI
 model:

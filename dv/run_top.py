@@ -53,6 +53,10 @@ def main():
                         help="Verilator builds only up to this many cores, to keep its compile time short")
     parser.add_argument("--bind", default="dv/bind/bind.f")
     parser.add_argument("--tb", default="dv/tb/tb.f")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator builds count lines, branches and cover properties; one .dat per run")
+    parser.add_argument("--cover", default="dv/coverage/cover.f",
+                        help="file list of the cover properties compiled in with --coverage")
     args = parser.parse_args()
 
     vectors = pathlib.Path(args.vectors)
@@ -74,6 +78,7 @@ def main():
 
     simulators = args.simulators.split(",")
     files = ["-f", args.rtl, "-f", args.bind, "-f", args.tb]
+    coverage = ["--coverage-line", "--coverage-user", "-f", args.cover] if args.coverage else []
     configs = {}
     for name in names:
         meta = read_meta(vectors / name)
@@ -88,7 +93,7 @@ def main():
             obj = build / f"verilator_c{cores}_l{lanes}"
             cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-O2", "-j", str(args.jobs), "--top-module", "tb_top", "-Mdir", str(obj),
-                   f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files]
+                   f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files, *coverage]
             code = run(cmd, build / f"verilator_c{cores}_l{lanes}.log", args.timeout)
             if code != 0:
                 print(f"BUILD verilator cores={cores} lanes={lanes} FAIL (see {obj}.log)")
@@ -110,6 +115,8 @@ def main():
                 jobs.append((name, "sim", cmd, build / f"{name}.sim.log"))
             if (cores, lanes) in binaries:
                 cmd = [str(binaries[(cores, lanes)]), f"+verilator+seed+{seed}", *plus]
+                if args.coverage:
+                    cmd.append(f"+verilator+coverage+file+{build / (name + '.coverage.dat')}")
                 jobs.append((name, "verilator", cmd, build / f"{name}.verilator.log"))
 
     failures = 0

@@ -1,0 +1,12 @@
+# Line, branch and cover-point coverage of the Verilator runs of make test:
+# the unit tests and every top-level test whose build has at most two cores.
+# Included by the project Makefile. Run make test first; missing data fails.
+
+COVERAGE_TARGET ?= 90
+
+.PHONY: coverage
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	$(PY) dv/coverage/report.py $(BUILD)/unit/*.coverage.dat $(BUILD)/top/*.coverage.dat \
+	  --target $(COVERAGE_TARGET) --out $(BUILD)/coverage/report.txt --missed $(BUILD)/coverage/missed.txt
