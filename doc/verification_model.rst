@@ -96,9 +96,18 @@ Compare masks
 A completion record is compared in full except where the specification leaves
 a field open. The cycle count is masked (it is compared as zero for
 ``DESC_ERROR``), and the core field is masked when the build has more than one
-core. The fault count, the first faulting line and its valid bit are always
-compared. The first faulting line is the lowest-numbered line that faulted in
-the earliest instruction with a fault.
+core. The instruction index of an ``ABORTED`` record is masked as well. The
+fault count, the first faulting line and its valid bit are always compared.
+The first faulting line is the lowest-numbered line that faulted in the
+earliest instruction with a fault.
+
+Jobs of one ring that run on several cores finish in any order, and the
+finishing order decides which completion entry each record lands in. The
+write checker compares each entry in order, so such jobs are given the same
+job tag and the same outcome. Their records then agree under the mask, the
+phase bit follows from the entry, and each job's own result is checked
+through the buffers it stores. For example, ``multicore_c8`` gives all eight
+jobs of ring 3 the tag 0x5A030000.
 
 A completion whose write meets an error range is still an expected write beat,
 because the testbench checks every beat on the bus, but the model leaves host
@@ -113,9 +122,12 @@ happens when
 
 * two jobs of one ring may be in flight on different cores, or a
   ``DESC_ERROR`` descriptor is fetched behind a job of the same ring that is
-  still running (its completion may overtake),
-* jobs of different rings may run together and share key lines that one of
-  them writes,
+  still running, and their records differ under the mask,
+* jobs that may run together (of different rings, or of one ring on several
+  cores) share key lines or host memory that one of them writes,
+* an abort may meet a job that the model ran to its end, or a job that must
+  end by abort or reset writes host memory, fails, or (for abort) uses key
+  memory,
 * a bus error could race an instruction with a visible effect (a later
   independent store, or a store before the first transform of a job whose
   seeds fail),
@@ -130,6 +142,23 @@ the same descriptor. Where a test needs new contents at an address that a job
 reads, an earlier job stores them there, and the register script waits for
 its completion before it submits the reader (``seed_change`` does this for
 the seed tables).
+
+Abort, reset and held jobs
+--------------------------
+
+The model has no time, so the scenario tells it which jobs are still running
+when something happens to them. A job submitted with the fate ``abort`` ends
+``ABORTED`` with its completion still written, and one submitted with the fate
+``reset`` writes nothing at all. Either must be a job that would run to its
+end and writes no host memory, so its cut point shows nowhere, and an aborted
+job must not touch key memory, so that its fault fields are zero. The script
+makes sure the job is still running when the abort or reset arrives. It polls
+``CORE_STATE`` for the job (the test gives the expected value, because the
+model has no core state) and the job is long enough (at least 10,000 cycles
+of transforms) that the few register accesses before the abort or reset
+cannot outlast it. In the same way ``hold`` marks a ring whose fetched job
+the script has seen pending on a core, which keeps the ring from being
+``IDLE`` until the scenario waits for its completion.
 
 Checks of the model
 -------------------
@@ -157,7 +186,8 @@ seconds.
    * - seed rule
      - psi^brv(k) R mod q for L from 5 to 12
    * - encodings, descriptor checks, ILLEGAL rules, key tags, ring registers
-       and release refusals
+       and release refusals, interrupt bits on completion errors, abort,
+       reset and held jobs
      - tables taken from the specification
    * - every test case
      - builds and writes well-formed vectors
@@ -171,14 +201,15 @@ What the model leaves out
 
 The model has no notion of cycles, so it gives no cycle counts, utilization
 or latency, and it does not check that timing is independent of data. The
-``ct_a`` and ``ct_b`` pair only supplies the inputs for comparing cycle counts
-and bus traces. The model does not cover abort, bus errors on buffer writes or
-on ``KEYLOAD``, or ``CORE_STATE`` beyond zero for an idle core (bits 0 and 4)
-and for cores at or above ``CORES``. After a completion write error the completion bit of
-``IRQ_STATUS`` is not compared, because the specification does not say
-whether it rises. Jobs of one ring that may run concurrently on several cores
-are outside what the vector format can express, because the completion queue
-entry each one lands in depends on finish order.
+``ct_a``, ``ct_b``, ``dr9_new_modulus`` and ``sr6_small_then_large`` tests
+only supply the inputs for such measurements. The model does not cover bus
+errors on buffer writes or on ``KEYLOAD``, or ``CORE_STATE`` beyond zero for
+an idle core and for cores at or above ``CORES``. It covers abort only for
+jobs that write nothing but their completion, which are known to be running
+when the abort arrives, so it never checks the zero-strobe beats of an aborted
+write burst or a job that reaches its end as the abort arrives. The order of
+completions among the jobs of one ring on several cores is not checked, only
+that each entry holds one of them.
 
 Tests
 -----
@@ -275,6 +306,58 @@ Tests
      - 1, 2
      - identical descriptors, programs, key lines and addresses with other
        coefficients, seeds and keys, for the constant-time comparison
+   * - ``lanes4_mixed``, ``lanes8_mixed``
+     - 1, 4 and 1, 8
+     - the mixed program at N = 64, 256, 1,024 and 4,096
+   * - ``lanes4_basemul``, ``lanes8_basemul``
+     - 1, 4 and 1, 8
+     - ``incomplete_basemul`` on four and eight lanes
+   * - ``dr4_basemul_n64_l4``, ``dr4_basemul_n64_l8``
+     - 1, 4 and 1, 8
+     - design-review case 4: transforms and BASEMUL at N = 64, BASEMUL next
+       to an NTT
+   * - ``lanes2_basemul_n4096``
+     - 1, 2
+     - incomplete transforms and BASEMUL at N = 4,096
+   * - ``interleave_pairs_l2``, ``_l4``, ``_l8``
+     - 1, 2 / 4 / 8
+     - two instructions back to back: NTT and NTT, NTT and PMUL, INTT and
+       INTT on different slots, and pairs with a RAW, WAR or WAW slot hazard,
+       a load, store or KLOAD beside a transform, BASEMUL beside an NTT
+   * - ``interleave_random_l2``, ``_l4``, ``_l8``
+     - 1, 2 / 4 / 8
+     - random legal programs of about 36 instructions over every
+       instruction, overlapping buffer offsets and key ranges, N = 64 to 256
+   * - ``multicore_c2``, ``_c4``, ``_c8``, ``_c16``
+     - 2, 2 / 4, 4 / 8, 4 / 16, 4
+     - one KEYLOAD job per ring, then 16, 32, 64 and 64 jobs across eight rings
+       doing KLOAD, NTT, PMUL, INTT and HSTORE on the resident keys
+   * - ``dr6_full_queue``
+     - 4, 4
+     - design-review case 6: a two-entry ring whose host does not consume
+       holds two more descriptors unfetched while another ring's twelve jobs
+       complete, then lets them through
+   * - ``sr1_config_held``
+     - 1, 2
+     - second-review case 1: with a fetched job pending on the core, the
+       disabled ring refuses configuration writes and enable, and the release
+       of its context is refused, then both are accepted once it completes
+   * - ``dr7_abort``
+     - 1, 2
+     - design-review case 7 and second-review case 4: a ring aborted while
+       its job runs, with the other ring's job pending, before and after a
+       promotion; ``ABORT`` to a disabled ring
+   * - ``reset_traffic``
+     - 2, 2
+     - reset with four N = 4,096 jobs resident and loads in flight, register
+       accesses from the first cycle after it, keys gone, fresh jobs correct
+   * - ``dr9_new_modulus``
+     - 8, 4
+     - design-review case 9: sixteen N = 4,096 HLOAD, NTT, HSTORE jobs, each
+       on its own modulus, for the utilization figure
+   * - ``sr6_small_then_large``
+     - 1, 4
+     - second-review case 6: an N = 64 job, then N = 4,096 on a new modulus
 
 The tests ``ct_a`` and ``ct_b`` share their seed, so the testbench draws the
 same response timing for both, and their register scripts differ only in the
@@ -282,8 +365,9 @@ first comment line. Every address, burst and register access is the same, so
 their completion cycle counts and the address and handshake trace of the
 manager port must match cycle for cycle. Only data differs.
 
-Two tests rely on the testbench as well as on the block. ``release`` writes
+Three tests rely on the testbench as well as on the block. ``release`` writes
 ``RELEASE`` in the third register access after a reset and expects a refusal,
+and ``reset_traffic`` reads ``RESET_SWEEP_BUSY`` as one in its third access,
 so those accesses must end within the 256-cycle reset sweep. ``release`` and
 ``dr1_stale_slot`` read after a reset only what ``mem_init.hex`` placed, so
 the testbench may keep or reload memory at reset, but must not clear it.

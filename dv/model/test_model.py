@@ -21,7 +21,8 @@ from apy_model.core import illegal_reason  # noqa: E402
 from apy_model.isa import (BASEMUL, HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD,  # noqa: E402
                            KSTORE, NTT, PADD, RAW, Completion, Descriptor,
                            Instruction)
-from apy_model.memory import KeyMemory  # noqa: E402
+from apy_model.block import JobRecord  # noqa: E402
+from apy_model.memory import Accesses, KeyMemory  # noqa: E402
 
 import gen_vectors  # noqa: E402
 
@@ -394,10 +395,12 @@ def test_ring_bus_errors():
     block = ring_block()
     block.hostmem.add_error(0x2000 + 32, 0x2000 + 63, 2)
     block.write(0x120, 1)
-    assert not block.read(0x11C) & 0x4
+    assert not block.read(0x11C) & 0x4 and block.read(0x010) == 1
+    block.write(0x010, 1)
     block.write(0x120, 3)
     assert (block.read(0x124), block.read(0x128)) == (2, 2)
-    assert block.read(0x11C) & 0x4 and block.read(0x010) & 1 << 8
+    # The failed record sets the error bit only
+    assert block.read(0x11C) & 0x4 and block.read(0x010) == 1 << 8
     assert [address for address, _, _ in block.hostmem.writes] == [0x2000, 0x2020]
     assert 0x2020 not in block.hostmem.beats
     block.write(0x118, 0)
@@ -405,15 +408,101 @@ def test_ring_bus_errors():
     assert not block.read(0x11C) & 0x4
 
 
+def quiet_job(scenario, program):
+    job = scenario.job(6, program, q=7681)
+    scenario.place_words(job.buffers[0], np.arange(64, dtype=np.uint64))
+    return job
+
+
+def test_abort_ends_jobs_and_the_ring():
+    scenario = Scenario("abort", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    scenario.submit(0, [quiet_job(scenario, [HLOAD(0, 0, 0), NTT(0)])], fate="abort")
+    assert scenario.block.read(0x11C) & 0x3 == 0x1
+    scenario.abort(0)
+    assert scenario.block.read(0x11C) & 0x1F == 0x2 and scenario.block.read(0x118) == 0
+    address, data, mask = scenario.memory.writes[-1]
+    words = struct.unpack("<8I", data)
+    masks = struct.unpack("<8I", mask)
+    assert words[1] & 0xFF == 4 and masks[1] & 0xFF00 == 0 and masks[1] & 0xFF == 0xFF
+    assert scenario.block.read(0x010) == 1
+
+    # ABORT to a disabled ring is ignored, with ENABLE it is left open
+    scenario.write(0x118, 2)
+    assert scenario.block.read(0x11C) == 0x2
+    try:
+        scenario.write(0x118, 3)
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("ABORT with ENABLE on a disabled ring accepted")
+
+    # A job the model ran to its end cannot be aborted, nor can a job that stores
+    scenario.setup_ring(1, context=2, size=2)
+    scenario.submit(1, [quiet_job(scenario, [HLOAD(0, 0, 0)])])
+    for action in (lambda: scenario.abort(1),
+                   lambda: scenario.submit(1, [quiet_job(scenario, [HLOAD(0, 0, 0),
+                                                                   HSTORE(0, 1, 0)])],
+                                           fate="abort")):
+        try:
+            action()
+        except AmbiguousTest:
+            continue
+        raise AssertionError("an abort the model cannot decide was accepted")
+
+
+def test_reset_fate_writes_nothing():
+    scenario = Scenario("reset", 1, cores=2)
+    scenario.setup_ring(0, context=1, size=2)
+    writes = len(scenario.memory.writes)
+    jobs = [quiet_job(scenario, [HLOAD(0, 0, 0), KEYLOAD(0, 0, 0)]) for _ in range(2)]
+    scenario.submit(0, jobs, fate="reset")
+    assert len(scenario.memory.writes) == writes
+    assert scenario.block.read(0x124) == 2 and scenario.block.read(0x128) == 0
+    assert not scenario.block.read(0x11C) & 0x2
+    scenario.reset()
+    assert scenario.block.read(0x11C) == 0x2 and not scenario.block.keymem.tags.any()
+
+
+def test_held_ring_refuses_configuration_and_release():
+    scenario = Scenario("held", 1)
+    scenario.setup_ring(0, context=5, size=2)
+    scenario.submit(0, [quiet_job(scenario, [HLOAD(0, 0, 0)])])
+    scenario.hold(0)
+    scenario.write(0x118, 0)
+    assert scenario.block.read(0x11C) == 0
+    scenario.write(0x114, 6)
+    assert scenario.block.read(0x114) == 5 and scenario.block.read(0x11C) == 0x8
+    scenario.write(0x11C, 0x8)
+    scenario.write(0x118, 1)
+    assert scenario.block.read(0x11C) == 0x8
+    scenario.release(5)
+    assert scenario.block.read(0x00C) == 1
+    scenario.wait(0)
+    scenario.write(0x114, 6)
+    assert scenario.block.read(0x114) == 6
+
+
 def test_ambiguous_tests_are_refused():
     block = Block(cores=2)
     block.settle()
+    block._check_order(JobRecord(0, valid=True, signature=(1,)))
+    block._check_order(JobRecord(0, valid=True, signature=(1,)))
     try:
-        block._check_order(type("Job", (), {"ring": 0, "valid": True, "key_ranges": []})())
-        block._check_order(type("Job", (), {"ring": 0, "valid": True, "key_ranges": []})())
+        block._check_order(JobRecord(0, valid=True, signature=(2,)))
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("two different jobs of one ring on two cores accepted")
+    first, second = Accesses(), Accesses()
+    first.writes.add(0x1000)
+    second.reads.add(0x1000)
+    block._check_order(JobRecord(1, valid=True, accesses=first))
+    try:
+        block._check_order(JobRecord(2, valid=True, accesses=second))
     except AmbiguousTest:
         return
-    raise AssertionError("two jobs of one ring on two cores accepted")
+    raise AssertionError("a read of another running job's store accepted")
 
 
 def test_every_case_builds():

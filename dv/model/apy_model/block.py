@@ -2,14 +2,16 @@
 
 Jobs take no time here: a job runs to its end as soon as it can be fetched.
 Register reads therefore give the value the block settles at, and the
-scenario only reads registers once the hardware has settled too.
+scenario only reads registers once the hardware has settled too. A ring can
+be given a fate for the jobs fetched next: "abort" jobs are still running when
+the ring is aborted, "reset" jobs are still running when the block is reset.
 """
 
 from dataclasses import dataclass, field
 
 from .core import Core
-from .isa import (STATUS_DESC_ERROR, Completion, Descriptor)
-from .memory import AmbiguousTest, HostMemory, KeyMemory
+from .isa import (STATUS_ABORTED, STATUS_DESC_ERROR, STATUS_OK, Completion, Descriptor)
+from .memory import Accesses, AmbiguousTest, HostMemory, KeyMemory
 
 RINGS = 8
 ID_VALUE = 0x41504E54
@@ -49,6 +51,9 @@ RING_ERROR = 1 << 2
 RING_CONFIG_ERROR = 1 << 3
 RING_ABORTING = 1 << 4
 
+CONTROL_ENABLE = 1 << 0
+CONTROL_ABORT = 1 << 1
+
 STATUS_RESET_SWEEP_BUSY = 1 << 0
 STATUS_RELEASE_BUSY = 1 << 1
 ERROR_RELEASE_REFUSED = 1 << 0
@@ -73,13 +78,15 @@ class Ring:
     sq_head: int = 0
     cq_tail: int = 0
     cq_head: int = 0
+    # A fetched job that the scenario knows is still running
+    held: bool = False
 
     def entries(self):
         return 1 << self.size
 
     def idle(self):
-        # Jobs finish at once in this model, so every fetched job is done.
-        return True
+        # Jobs finish at once in this model unless the scenario holds them.
+        return not self.held
 
     def can_fetch(self):
         if not self.enabled or self.error or self.sq_tail == self.sq_head:
@@ -94,6 +101,9 @@ class JobRecord:
     ring: int
     valid: bool
     key_ranges: list = field(default_factory=list)
+    accesses: Accesses = field(default_factory=Accesses)
+    signature: tuple = None
+    fate: str = None
 
 
 class Block:
@@ -119,6 +129,7 @@ class Block:
         self.release_sweep = False
         self.round_robin = 0
         self.in_flight = []
+        self.fate = [None] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -131,6 +142,7 @@ class Block:
     def waited_for(self, ring):
         """The testbench saw every completion of this ring."""
         self.in_flight = [job for job in self.in_flight if job.ring != ring]
+        self.rings[ring].held = False
 
     # Registers
 
@@ -188,11 +200,12 @@ class Block:
         elif address == REG_RELEASE:
             self._release(data & 0xFF)
         elif RING_BASE <= address < RING_BASE + RING_STRIDE * RINGS:
-            self._write_ring(self.rings[(address - RING_BASE) // RING_STRIDE],
+            self._write_ring((address - RING_BASE) // RING_STRIDE,
                              (address - RING_BASE) % RING_STRIDE, data)
         self.advance()
 
-    def _write_ring(self, ring, offset, data):
+    def _write_ring(self, ring_index, offset, data):
+        ring = self.rings[ring_index]
         if offset in CONFIG_REGISTERS:
             if ring.enabled or not ring.idle():
                 ring.config_error = True
@@ -210,9 +223,13 @@ class Block:
             elif offset == CONTEXT:
                 ring.context = data & 0xFF
         elif offset == CONTROL:
-            if data & 2:
-                raise AmbiguousTest("abort is not modelled")
-            if data & 1:
+            if data & CONTROL_ABORT:
+                if ring.enabled:
+                    self._abort(ring_index)
+                elif data & CONTROL_ENABLE:
+                    raise AmbiguousTest("ABORT with ENABLE written to a disabled ring")
+                return
+            if data & CONTROL_ENABLE:
                 if ring.enabled:
                     return
                 if not ring.idle() or not 1 <= ring.size <= 12 or ring.context == 0:
@@ -231,6 +248,16 @@ class Block:
         elif offset == CQ_HEAD:
             ring.cq_head = data & POINTER_MASK
 
+    def _abort(self, ring_index):
+        """Every fetched job of the ring has its fate "abort" or has been waited for."""
+        for job in self.in_flight:
+            if job.ring == ring_index and job.fate != "abort":
+                raise AmbiguousTest("the abort may meet a job that the model ran to its end")
+        ring = self.rings[ring_index]
+        ring.enabled = False
+        ring.held = False
+        self.log.append(f"ring {ring_index}: aborted")
+
     # Release
 
     def release_refusal(self, context):
@@ -238,6 +265,8 @@ class Block:
             return "context 0"
         if any(ring.context == context for ring in self.rings):
             return "bound to a ring"
+        if any(ring.held and ring.context == context for ring in self.rings):
+            return "a job of the context has not completed"
         if self.reset_sweep:
             return "reset sweep running"
         if self.release_sweep:
@@ -269,6 +298,7 @@ class Block:
 
     def _fetch_and_run(self, ring_index):
         ring = self.rings[ring_index]
+        fate = self.fate[ring_index]
         entry = ring.sq_head % ring.entries()
         address = ring.sq_base + 64 * entry
         if self.hostmem.error_at(address, 64):
@@ -279,31 +309,62 @@ class Block:
         ring.sq_head = (ring.sq_head + 1) & POINTER_MASK
         reason = descriptor.error()
         if reason:
-            self._check_order(JobRecord(ring_index, valid=False))
+            if fate:
+                raise AmbiguousTest(f"a descriptor error cannot meet an {fate}")
+            job = JobRecord(ring_index, valid=False)
             record = Completion(descriptor.job_tag, STATUS_DESC_ERROR, cycles_known=True)
             self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: DESC_ERROR ({reason})")
         else:
+            accesses = Accesses()
+            writes_before = len(self.hostmem.writes)
+            self.hostmem.track(accesses)
             outcome = self.core.run(descriptor, ring.context)
-            self._check_order(JobRecord(ring_index, valid=True, key_ranges=outcome.key_ranges))
+            self.hostmem.track(None)
+            if fate:
+                self._check_fate(fate, outcome, len(self.hostmem.writes) - writes_before)
             record = Completion(descriptor.job_tag, outcome.status, index=outcome.index,
                                 core=0, fault_count=outcome.fault_count,
                                 fault_line=outcome.fault_line,
                                 fault_line_valid=outcome.fault_line_valid,
                                 core_known=self.cores == 1)
+            if fate == "abort":
+                record.status = STATUS_ABORTED
+                record.index_known = False
+            job = JobRecord(ring_index, valid=True, key_ranges=outcome.key_ranges,
+                            accesses=accesses, fate=fate)
             self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: status "
-                            f"{outcome.status} index {outcome.index} faults {outcome.fault_count}")
+                            f"{record.status} index {outcome.index} faults {outcome.fault_count}"
+                            + (f", ended by {fate}" if fate else ""))
             for step in outcome.executed:
                 self.log.append(f"    {step[0]:3d} {step[1]} {step[2]}".rstrip())
+        # A job ended by reset writes no completion, so it takes no entry.
+        job.signature = None if fate == "reset" else record.signature()
+        self._check_order(job)
+        if fate:
+            ring.held = True
+        if fate == "reset":
+            return
         record.phase = 1 if ((ring.cq_tail >> ring.size) & 1) == 0 else 0
         address = ring.cq_base + 32 * (ring.cq_tail % ring.entries())
         failed = self.hostmem.write(address, record.encode(), record.mask(), error_allowed=True)
         self.completions.append((ring_index, record))
         ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
-        self.irq_status |= 1 << ring_index
         if failed:
             index = (ring.cq_tail - 1) & POINTER_MASK
             self.log.append(f"ring {ring_index} completion {index}: write error")
             self._ring_error(ring_index)
+        else:
+            self.irq_status |= 1 << ring_index
+
+    @staticmethod
+    def _check_fate(fate, outcome, host_writes):
+        """A job cut short must show the same outside effects at every cut point."""
+        if outcome.status != STATUS_OK:
+            raise AmbiguousTest(f"a job ended by {fate} must otherwise run to its end")
+        if host_writes:
+            raise AmbiguousTest(f"a job ended by {fate} writes host memory")
+        if fate == "abort" and outcome.key_ranges:
+            raise AmbiguousTest("an aborted job uses key memory")
 
     def _ring_error(self, ring_index):
         self.rings[ring_index].error = True
@@ -312,14 +373,21 @@ class Block:
     def _check_order(self, job):
         """Refuse tests whose outcome would depend on timing."""
         for other in self.in_flight:
-            if other.ring == job.ring:
-                if self.cores > 1 and other.valid:
-                    raise AmbiguousTest("two jobs of one ring in flight on several cores")
-                if other.valid and not job.valid:
-                    raise AmbiguousTest("a descriptor error may complete ahead of a running job")
-            else:
-                for low, high, is_write in job.key_ranges:
-                    for other_low, other_high, other_write in other.key_ranges:
-                        if (is_write or other_write) and low <= other_high and other_low <= high:
-                            raise AmbiguousTest("jobs of two rings share key lines")
+            same_ring = other.ring == job.ring
+            if same_ring and (self.cores > 1 or (other.valid and not job.valid)):
+                # Either job may take the earlier completion entry.
+                if None not in (other.signature, job.signature) and \
+                        other.signature != job.signature:
+                    raise AmbiguousTest("completions of one ring may land in either order")
+            if same_ring and self.cores == 1:
+                continue
+            if job.fate == other.fate == "reset":
+                # Whatever these two leave behind, the reset clears.
+                continue
+            for low, high, is_write in job.key_ranges:
+                for other_low, other_high, other_write in other.key_ranges:
+                    if (is_write or other_write) and low <= other_high and other_low <= high:
+                        raise AmbiguousTest("jobs that may run together share key lines")
+            if job.accesses.conflicts(other.accesses):
+                raise AmbiguousTest("jobs that may run together share host memory")
         self.in_flight.append(job)

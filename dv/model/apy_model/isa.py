@@ -222,6 +222,7 @@ class Completion:
     cycles: int = 0
     core_known: bool = True
     cycles_known: bool = False
+    index_known: bool = True
 
     def encode(self):
         words = [self.job_tag & 0xFFFFFFFF,
@@ -236,9 +237,18 @@ class Completion:
         masks = [0xFFFFFFFF] * 8
         if not self.core_known:
             masks[1] &= ~(0xFF << 16) & 0xFFFFFFFF
+        if not self.index_known:
+            masks[1] &= ~(0xFF << 8) & 0xFFFFFFFF
         if not self.cycles_known:
             masks[4] = 0
         return struct.pack("<8I", *masks)
+
+    def signature(self):
+        """Compared bits apart from the phase, which the queue entry decides."""
+        words = struct.unpack("<8I", self.encode())
+        masks = list(struct.unpack("<8I", self.mask()))
+        masks[1] &= 0x7FFFFFFF
+        return tuple(word & mask for word, mask in zip(words, masks))
 
     @classmethod
     def decode(cls, data):

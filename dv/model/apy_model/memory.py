@@ -12,6 +12,17 @@ class AmbiguousTest(Exception):
     """The specification leaves the outcome of this test free."""
 
 
+class Accesses:
+    """Beats one job read and wrote, to find jobs that may race."""
+
+    def __init__(self):
+        self.reads = set()
+        self.writes = set()
+
+    def conflicts(self, other):
+        return bool(self.writes & (other.reads | other.writes) or self.reads & other.writes)
+
+
 class HostMemory:
     """Sparse byte-addressed memory in 32-byte beats.
 
@@ -29,6 +40,11 @@ class HostMemory:
         self.epoch = 0
         self.errors = []
         self.writes = []
+        self.tracker = None
+
+    def track(self, accesses):
+        """Record the beats of later reads and writes in accesses (None stops)."""
+        self.tracker = accesses
 
     # Test set-up
 
@@ -66,6 +82,8 @@ class HostMemory:
     def read(self, address, length):
         out = bytearray(length)
         for beat, start, chunk in self._split(address, length):
+            if self.tracker is not None:
+                self.tracker.reads.add(beat)
             epoch = self.written_epoch.get(beat)
             if epoch is not None and epoch != self.epoch:
                 raise AmbiguousTest(f"read of {beat:#x}, written before a reset")
@@ -87,6 +105,8 @@ class HostMemory:
             beat = (address + index) & ADDRESS_MASK
             chunk = data[index:index + BEAT_BYTES]
             self.writes.append((beat, chunk, bytes(mask)))
+            if self.tracker is not None:
+                self.tracker.writes.add(beat)
             response = self.error_at(beat, BEAT_BYTES)
             if response:
                 if not error_allowed:

@@ -5,6 +5,9 @@ import numpy as np
 from .isa import (BASEMUL, HLOAD, HSTORE, INTT, KEYLOAD, KEYSTORE, KLOAD, KSTORE,
                   NTT, PADD, PMUL, PSUB)
 
+KYBER_Q = 3329
+KYBER_ROOT = 17
+
 
 def mixed_program(n, key_in, key_out):
     """Every data-path and transfer instruction once or twice, three transforms.
@@ -97,3 +100,217 @@ def constant_time_jobs(scenario, variant):
     incomplete = scenario.job(log2n, program, q=q, layers=log2n - 1, rng=secret)
     scenario.place_words(incomplete.buffers[0], scenario.residues(n, q, pattern, secret))
     return [complete, incomplete]
+
+
+def negacyclic_product(a, b, q):
+    """Product mod X^N + 1 by Kronecker substitution, for cross-checks of a test's model run."""
+    n = len(a)
+    digits = (2 * int(q).bit_length() + n.bit_length() + 4) // 4
+
+    def pack(values):
+        return int("".join(f"{int(x):0{digits}x}" for x in reversed(values)), 16)
+
+    text = f"{pack(a) * pack(b):0{2 * n * digits}x}"
+    full = [int(text[len(text) - (i + 1) * digits:len(text) - i * digits], 16)
+            for i in range(2 * n)]
+    return np.array([(full[i] - full[i + n]) % q for i in range(n)], dtype=np.uint64)
+
+
+def basemul_job(scenario, log2n, **options):
+    """Two incomplete transforms, BASEMUL and INTT. Returns the job and both inputs."""
+    n = 1 << log2n
+    words = 4 * n
+    program = [
+        HLOAD(0, 0, 0),
+        HLOAD(1, 0, words),
+        NTT(0),
+        NTT(1),
+        HSTORE(0, 1, 0),
+        BASEMUL(2, 0, 1),
+        HSTORE(2, 1, words),
+        INTT(2),
+        HSTORE(2, 1, 2 * words),
+    ]
+    job = scenario.job(log2n, program, layers=log2n - 1, **options)
+    a = scenario.residues(n, job.q)
+    b = scenario.residues(n, job.q)
+    scenario.place_words(job.buffers[0], a)
+    scenario.place_words(job.buffers[0] + words, b)
+    return job, a, b
+
+
+def check_products(scenario, cases):
+    """The last store of each basemul_job must be the plain product."""
+    for job, a, b in cases:
+        n = job.n
+        address = job.buffers[1] + 8 * n
+        result = np.frombuffer(scenario.memory.read(address, 4 * n), dtype="<u4")
+        if not np.array_equal(result.astype(np.uint64), negacyclic_product(a, b, job.q)):
+            raise AssertionError(f"BASEMUL path differs from the product at N = {n}")
+
+
+# Two instructions back to back after three loads and a KEYLOAD, then every
+# slot stored. The first three pairs are independent, later ones share a
+# slot or a buffer. Each entry takes N and the job's key line.
+INSTRUCTION_PAIRS = {
+    "ntt_ntt": lambda n, line: [NTT(0), NTT(1)],
+    "ntt_pmul": lambda n, line: [NTT(0), PMUL(2, 1, 1)],
+    "intt_intt": lambda n, line: [INTT(0), INTT(1)],
+    "ntt_intt": lambda n, line: [NTT(0), INTT(2)],
+    "ntt_hload": lambda n, line: [NTT(0), HLOAD(1, 0, 12 * n)],
+    "ntt_hstore": lambda n, line: [NTT(0), HSTORE(1, 2, 0)],
+    "ntt_kload": lambda n, line: [NTT(0), KLOAD(2, line)],
+    "ntt_then_pmul_raw": lambda n, line: [NTT(0), PMUL(2, 0, 1)],
+    "hstore_then_ntt_war": lambda n, line: [HSTORE(0, 2, 0), NTT(0)],
+    "ntt_then_hload_waw": lambda n, line: [NTT(0), HLOAD(0, 0, 12 * n)],
+    "pmul_then_ntt": lambda n, line: [PMUL(2, 0, 1), NTT(0)],
+    "basemul_ntt": lambda n, line: [BASEMUL(2, 0, 1), NTT(0)],
+    "ntt_basemul": lambda n, line: [NTT(0), BASEMUL(2, 1, 1)],
+}
+
+
+def pair_job(scenario, log2n, pair, q=None, key_line=64):
+    """One pair of INSTRUCTION_PAIRS inside a job that loads and stores all three slots.
+
+    Pairs with BASEMUL run under an incomplete transform.
+    """
+    n = 1 << log2n
+    words = 4 * n
+    layers = log2n - 1 if "basemul" in pair else log2n
+    program = [
+        HLOAD(0, 0, 0),
+        HLOAD(1, 0, words),
+        HLOAD(2, 0, 2 * words),
+        KEYLOAD(key_line, 0, 3 * words),
+        *INSTRUCTION_PAIRS[pair](n, key_line),
+        HSTORE(0, 1, 0),
+        HSTORE(1, 1, words),
+        HSTORE(2, 1, 2 * words),
+    ]
+    job = scenario.job(log2n, program, q=q, layers=layers)
+    scenario.place_words(job.buffers[0], scenario.residues(4 * n, job.q))
+    return job
+
+
+def pair_jobs(scenario, log2n, q=None):
+    return [pair_job(scenario, log2n, pair, q=q) for pair in INSTRUCTION_PAIRS]
+
+
+def random_program(rng, log2n, layers, key_base, length):
+    """A legal program over every instruction, biased towards shared slots and buffers.
+
+    Offsets are multiples of N / 2 words, so transfers of one buffer overlap
+    partly or fully. Key ranges start at multiples of N / 32 lines inside a
+    window of 4 N / 16 lines from key_base, so key accesses overlap as well.
+    Half of the window is loaded first, the rest starts free, so some key
+    accesses fault. The program ends by storing every written slot.
+    """
+    n = 1 << log2n
+    lines = n // 16
+    offsets = [2 * n * k for k in range(7)]
+    line_starts = [key_base + (lines // 2) * k for k in range(7)]
+    written = []
+    program = [KEYLOAD(key_base, 0, 0), KEYLOAD(key_base + 2 * lines, 0, 8 * n)]
+
+    def pick(values):
+        return values[int(rng.integers(len(values)))]
+
+    choices = ["NTT", "INTT", "PMUL", "PADD", "PSUB", "HLOAD", "HSTORE", "KLOAD", "KSTORE",
+               "KEYLOAD", "KEYSTORE"]
+    if layers < log2n:
+        choices.append("BASEMUL")
+    while len(program) < length + 2:
+        kind = pick(choices) if written else pick(["HLOAD", "KLOAD"])
+        d = int(rng.integers(3))
+        if kind in ("NTT", "INTT"):
+            if d not in written:
+                continue
+            instruction = NTT(d) if kind == "NTT" else INTT(d)
+        elif kind in ("PMUL", "PADD", "PSUB"):
+            instruction = {"PMUL": PMUL, "PADD": PADD, "PSUB": PSUB}[kind](
+                d, pick(written), pick(written))
+        elif kind == "BASEMUL":
+            sources = [slot for slot in written if slot != d]
+            if not sources:
+                continue
+            instruction = BASEMUL(d, pick(sources), pick(sources))
+        elif kind == "HLOAD":
+            instruction = HLOAD(d, int(rng.integers(3)), pick(offsets))
+        elif kind == "HSTORE":
+            instruction = HSTORE(pick(written), 1 + int(rng.integers(2)), pick(offsets))
+        elif kind == "KLOAD":
+            instruction = KLOAD(d, pick(line_starts))
+        elif kind == "KSTORE":
+            instruction = KSTORE(pick(written), pick(line_starts))
+        elif kind == "KEYLOAD":
+            instruction = KEYLOAD(pick(line_starts), int(rng.integers(3)), pick(offsets))
+        else:
+            instruction = KEYSTORE(pick(line_starts), 1 + int(rng.integers(2)), pick(offsets))
+        program.append(instruction)
+        if kind in ("NTT", "INTT", "PMUL", "PADD", "PSUB", "BASEMUL", "HLOAD", "KLOAD"):
+            if d not in written:
+                written.append(d)
+    for k, slot in enumerate(sorted(written)):
+        program.append(HSTORE(slot, 1 + k % 2, 8 * n * (k // 2)))
+    return program
+
+
+def random_job(scenario, log2n, q, key_base, length=32):
+    """A random program of length instructions on buffers filled with residues.
+
+    Buffer 0 is only read. Buffers 1 and 2 are read and written, and start
+    with residues too, so every load sees values below q.
+    """
+    n = 1 << log2n
+    layers = log2n - int(scenario.rng.integers(2))
+    program = random_program(scenario.rng, log2n, layers, key_base, length)
+    job = scenario.job(log2n, program, q=q, layers=layers)
+    for buffer in job.buffers:
+        scenario.place_words(buffer, scenario.residues(4 * n, q))
+    return job
+
+
+def resident_key_jobs(scenario, jobs_per_ring, log2n, rings=8):
+    """Every ring loads its key, then runs jobs_per_ring jobs that use it.
+
+    Jobs of one ring may run on several cores at once and finish in any
+    order, which decides the completion entry each one lands in. They share
+    their job tag, so every record of the ring reads the same apart from the
+    core and cycle fields, and each job's own result shows in its buffer.
+    """
+    n = 1 << log2n
+    lines = n // 16
+    words = 4 * n
+    contexts = [100 + ring for ring in range(rings)]
+    for ring in range(rings):
+        scenario.setup_ring(ring, context=contexts[ring], size=4)
+
+    # Keys
+    firsts = []
+    for ring in range(rings):
+        job = scenario.job(log2n, [KEYLOAD(ring * lines, 0, 0)], buffer_bytes=words)
+        scenario.place_words(job.buffers[0], scenario.residues(n, job.q))
+        firsts.append(job)
+        scenario.submit(ring, [job])
+    for ring in range(rings):
+        scenario.wait(ring)
+        scenario.consume(ring, 1)
+
+    # Jobs on resident keys
+    for ring in range(rings):
+        first = firsts[ring]
+        program = [KLOAD(1, ring * lines), HLOAD(0, 0, 0), NTT(0), PMUL(2, 0, 1), INTT(2),
+                   HSTORE(2, 1, 0)]
+        tag = 0x5A000000 | ring << 16
+        jobs = []
+        prog_addr = None
+        for _ in range(jobs_per_ring):
+            jobs.append(scenario.job(log2n, program, q=first.q, psi=first.psi, tag=tag,
+                                     seed_addr=first.descriptor.seed_addr, prog_addr=prog_addr,
+                                     buffer_bytes=words))
+            prog_addr = jobs[0].descriptor.prog_addr
+        for job in jobs:
+            scenario.place_words(job.buffers[0], scenario.residues(n, job.q))
+        scenario.submit(ring, jobs)
+    for ring in range(rings):
+        scenario.wait(ring)

@@ -6,10 +6,10 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import arith
-from .block import (CONTEXT, CONTROL, CQ_BASE_HI, CQ_BASE_LO, CQ_HEAD, CQ_TAIL,
-                    REG_CONFIG, REG_ID, REG_RELEASE, REG_STATUS, RING_ENABLED,
-                    RING_IDLE, SIZE, SQ_BASE_HI, SQ_BASE_LO, SQ_HEAD, SQ_TAIL, STATUS,
-                    STATUS_RELEASE_BUSY, STATUS_RESET_SWEEP_BUSY, Block, ring_register)
+from .block import (CONTEXT, CONTROL, CONTROL_ABORT, CQ_BASE_HI, CQ_BASE_LO, CQ_HEAD,
+                    CQ_TAIL, REG_CONFIG, REG_CORE_STATE, REG_ID, REG_RELEASE, REG_STATUS,
+                    RING_ENABLED, RING_IDLE, SIZE, SQ_BASE_HI, SQ_BASE_LO, SQ_HEAD, SQ_TAIL,
+                    STATUS, STATUS_RELEASE_BUSY, STATUS_RESET_SWEEP_BUSY, Block, ring_register)
 from .isa import (OP_BASEMUL, OP_HLOAD, OP_HSTORE, OP_INTT, OP_KEYLOAD,
                   OP_KEYSTORE, OP_KLOAD, OP_KSTORE, OP_NTT, OP_PADD, OP_PMUL,
                   OP_PSUB, Descriptor, program_bytes, words_to_bytes)
@@ -241,7 +241,13 @@ class Scenario:
                   self._timeout(ring))
         self.block.settle()
 
-    def submit(self, ring, jobs):
+    def submit(self, ring, jobs, fate=None):
+        """Queue jobs and ring the doorbell.
+
+        With fate "abort" or "reset" the jobs must still be running when the
+        scenario aborts the ring or resets the block, so they are expected to
+        write nothing to host memory but an ABORTED completion, or nothing.
+        """
         entries = 1 << self.queue_size[ring]
         for job in jobs:
             entry = self.submitted[ring] % entries
@@ -250,7 +256,9 @@ class Scenario:
             self.pending_cycles[ring] += estimate_cycles(job.descriptor, job.program, self.lanes)
             self.comment(f"ring {ring} entry {entry}: job {job.descriptor.job_tag:#x}, "
                          f"N {job.n}, L {job.descriptor.layers}, q {job.q}")
+        self.block.fate[ring] = fate
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
+        self.block.fate[ring] = None
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
@@ -272,11 +280,24 @@ class Scenario:
     def release(self, context):
         self.write(REG_RELEASE, context)
 
+    def hold(self, ring):
+        """The script has seen a fetched job of the ring that has not completed."""
+        self.block.rings[ring].held = True
+
+    def abort(self, ring, control=CONTROL_ABORT):
+        self.comment(f"abort ring {ring}")
+        self.write(ring_register(ring, CONTROL), control)
+
+    def poll_core(self, core, expect, mask, timeout=None):
+        """Wait for a CORE_STATE value that the untimed model cannot give."""
+        self.poll(REG_CORE_STATE + 4 * core, expect, mask, timeout or self._timeout_all())
+
     def _timeout(self, ring):
-        return 4 * self.pending_cycles[ring] + 20000
+        shared = sum(self.pending_cycles) // self.cores
+        return 4 * max(self.pending_cycles[ring], shared) + 20000
 
     def _timeout_all(self):
-        return 4 * sum(self.pending_cycles) + 20000
+        return 4 * sum(self.pending_cycles) // self.cores + 20000
 
     # Output
 

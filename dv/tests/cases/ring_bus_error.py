@@ -62,8 +62,8 @@ def build(scenario):
     scenario.submit(RING, [small_job(scenario, q)])
     scenario.wait(RING)
 
-    # Whether the completion bit rises for a failed record is left open
-    scenario.read(REG_IRQ_STATUS, error_bit)
+    # The failed record sets the error bit but no completion bit
+    scenario.read(REG_IRQ_STATUS)
     scenario.submit(RING, [small_job(scenario, q)])
     scenario.idle(2000)
     scenario.read(ring_register(RING, SQ_HEAD))

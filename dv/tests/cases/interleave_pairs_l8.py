@@ -1,0 +1,14 @@
+"""Two instructions back to back, independent or sharing a slot, buffer or key, on 8 lanes."""
+
+from apy_model import programs
+
+SEED = 248
+CORES = 1
+LANES = 8
+
+
+def build(scenario):
+    scenario.setup_ring(0, context=68, size=5)
+    for log2n in (6, 8,):
+        scenario.submit(0, programs.pair_jobs(scenario, log2n))
+        scenario.wait(0)
