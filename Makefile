@@ -17,9 +17,12 @@ ELAB_BUILDS ?= 8:4 1:2
 
 UNIT_TESTS  := lane agen
 
+# Tests also run from a random initial state of every flop
+RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2
+
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare
+.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
 
 all: lint test elab
 
@@ -48,7 +51,7 @@ elab:
 	  $(call elab_run,apy_top,rtl/apy.f,-G CORES=$$cores -G LANES=$$lanes) || exit 1; \
 	done
 
-test: model-test unit top perf
+test: model-test unit top top-random perf
 
 model-test: venv
 	$(PY) dv/model/test_model.py
@@ -69,6 +72,10 @@ unit:
 	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
 	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
 	done
+
+top-random: vectors
+	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/top_random --sim "$(SIM_TEMPLATE)" \
+	  --simulators sim --tests $(RANDOM_INIT_TESTS) --jobs $(JOBS) --extra "$(call SIM_RANDOM_INIT,$(SEED))"
 
 # Figures of the default build from the top-level logs, and the constant-time pair
 perf: top ct-compare
