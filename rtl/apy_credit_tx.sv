@@ -2,10 +2,10 @@
 module apy_credit_tx #(
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic consume,
-    input  logic credit_return,
+    input logic clk,
+    input logic rst_n,
+    input logic consume,
+    input logic credit_return,
     output logic available,
     output logic [$clog2(DEPTH+1)-1:0] credits
 );
@@ -23,6 +23,6 @@ module apy_credit_tx #(
   end
 
   assign available = (credits_q != '0);
-  assign credits = credits_q;
+  assign credits   = credits_q;
 
 endmodule

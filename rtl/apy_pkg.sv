@@ -126,19 +126,19 @@ package apy_pkg;
 
   // Job as handed from dispatcher to core
   typedef struct packed {
-    logic [31:0] job_tag;
-    logic [3:0]  log2n;
-    logic [3:0]  layers;
-    logic [8:0]  prog_len;
-    logic [63:0] prog_addr;
-    logic [31:0] q;
-    logic [31:0] qinv;
-    logic [31:0] scale;
-    logic [63:0] seed_addr;
+    logic [31:0]      job_tag;
+    logic [3:0]       log2n;
+    logic [3:0]       layers;
+    logic [8:0]       prog_len;
+    logic [63:0]      prog_addr;
+    logic [31:0]      q;
+    logic [31:0]      qinv;
+    logic [31:0]      scale;
+    logic [63:0]      seed_addr;
     logic [2:0][63:0] buf_addr;
-    logic [7:0]  ctx;
-    logic [2:0]  ring;
-    logic        job_id;
+    logic [7:0]       ctx;
+    logic [2:0]       ring;
+    logic             job_id;
   } job_t;
 
   // Job end as reported by a core
@@ -156,14 +156,14 @@ package apy_pkg;
 
   // Core state seen by the dispatcher and the registers
   typedef struct packed {
-    logic        current_valid;
-    logic        current_job_id;
-    logic [2:0]  current_ring;
-    logic [7:0]  current_ctx;
-    logic        pending_valid;
-    logic        pending_job_id;
-    logic [2:0]  pending_ring;
-    logic [7:0]  pending_ctx;
+    logic       current_valid;
+    logic       current_job_id;
+    logic [2:0] current_ring;
+    logic [7:0] current_ctx;
+    logic       pending_valid;
+    logic       pending_job_id;
+    logic [2:0] pending_ring;
+    logic [7:0] pending_ctx;
   } core_state_t;
 
   // Lane modes
@@ -201,20 +201,20 @@ package apy_pkg;
   } dma_op_e;
 
   typedef struct packed {
-    dma_op_e     op;
-    logic        job_id;
-    logic [3:0]  tag;
-    logic [63:0] host_addr;
+    dma_op_e                 op;
+    logic                    job_id;
+    logic [3:0]              tag;
+    logic [63:0]             host_addr;
     logic [BEAT_COUNT_W-1:0] beats;
-    logic [15:0] local_addr;
-    logic [7:0]  ctx;
+    logic [15:0]             local_addr;
+    logic [7:0]              ctx;
   } dma_cmd_t;
 
   // Dispatcher control port of the DMA
   typedef struct packed {
-    logic        write;
-    logic [63:0] host_addr;
-    logic [1:0]  beats;
+    logic         write;
+    logic [63:0]  host_addr;
+    logic [1:0]   beats;
     logic [255:0] data;
   } ctl_cmd_t;
 
@@ -296,10 +296,10 @@ package apy_pkg;
   // Notice payload in the data field of a FLIT_NOTICE
   typedef struct packed {
     logic [225:0] reserved;
-    logic        fault_line_valid;
-    logic [11:0] fault_line;
-    logic [15:0] fault_count;
-    logic        error;
+    logic         fault_line_valid;
+    logic [11:0]  fault_line;
+    logic [15:0]  fault_count;
+    logic         error;
   } notice_t;
 
   // Node helpers

@@ -12,60 +12,60 @@ module apy_top
     input  logic         clk,
     input  logic         rst_n,
     // AXI4-Lite registers
-    input  logic [11:0]  s_axil_awaddr,
-    input  logic [2:0]   s_axil_awprot,
+    input  logic [ 11:0] s_axil_awaddr,
+    input  logic [  2:0] s_axil_awprot,
     input  logic         s_axil_awvalid,
     output logic         s_axil_awready,
-    input  logic [31:0]  s_axil_wdata,
-    input  logic [3:0]   s_axil_wstrb,
+    input  logic [ 31:0] s_axil_wdata,
+    input  logic [  3:0] s_axil_wstrb,
     input  logic         s_axil_wvalid,
     output logic         s_axil_wready,
-    output logic [1:0]   s_axil_bresp,
+    output logic [  1:0] s_axil_bresp,
     output logic         s_axil_bvalid,
     input  logic         s_axil_bready,
-    input  logic [11:0]  s_axil_araddr,
-    input  logic [2:0]   s_axil_arprot,
+    input  logic [ 11:0] s_axil_araddr,
+    input  logic [  2:0] s_axil_arprot,
     input  logic         s_axil_arvalid,
     output logic         s_axil_arready,
-    output logic [31:0]  s_axil_rdata,
-    output logic [1:0]   s_axil_rresp,
+    output logic [ 31:0] s_axil_rdata,
+    output logic [  1:0] s_axil_rresp,
     output logic         s_axil_rvalid,
     input  logic         s_axil_rready,
     // AXI4 manager to host memory
-    output logic [3:0]   m_axi_awid,
-    output logic [63:0]  m_axi_awaddr,
-    output logic [7:0]   m_axi_awlen,
-    output logic [2:0]   m_axi_awsize,
-    output logic [1:0]   m_axi_awburst,
-    output logic [3:0]   m_axi_awcache,
-    output logic [2:0]   m_axi_awprot,
+    output logic [  3:0] m_axi_awid,
+    output logic [ 63:0] m_axi_awaddr,
+    output logic [  7:0] m_axi_awlen,
+    output logic [  2:0] m_axi_awsize,
+    output logic [  1:0] m_axi_awburst,
+    output logic [  3:0] m_axi_awcache,
+    output logic [  2:0] m_axi_awprot,
     output logic         m_axi_awvalid,
     input  logic         m_axi_awready,
     output logic [255:0] m_axi_wdata,
-    output logic [31:0]  m_axi_wstrb,
+    output logic [ 31:0] m_axi_wstrb,
     output logic         m_axi_wlast,
     output logic         m_axi_wvalid,
     input  logic         m_axi_wready,
-    input  logic [3:0]   m_axi_bid,
-    input  logic [1:0]   m_axi_bresp,
+    input  logic [  3:0] m_axi_bid,
+    input  logic [  1:0] m_axi_bresp,
     input  logic         m_axi_bvalid,
     // RREADY and BREADY are the synchronized reset itself, high from the
     // first cycle out of reset
     /* verilator lint_off SYNCASYNCNET */
     output logic         m_axi_bready,
     /* verilator lint_on SYNCASYNCNET */
-    output logic [3:0]   m_axi_arid,
-    output logic [63:0]  m_axi_araddr,
-    output logic [7:0]   m_axi_arlen,
-    output logic [2:0]   m_axi_arsize,
-    output logic [1:0]   m_axi_arburst,
-    output logic [3:0]   m_axi_arcache,
-    output logic [2:0]   m_axi_arprot,
+    output logic [  3:0] m_axi_arid,
+    output logic [ 63:0] m_axi_araddr,
+    output logic [  7:0] m_axi_arlen,
+    output logic [  2:0] m_axi_arsize,
+    output logic [  1:0] m_axi_arburst,
+    output logic [  3:0] m_axi_arcache,
+    output logic [  2:0] m_axi_arprot,
     output logic         m_axi_arvalid,
     input  logic         m_axi_arready,
-    input  logic [3:0]   m_axi_rid,
+    input  logic [  3:0] m_axi_rid,
     input  logic [255:0] m_axi_rdata,
-    input  logic [1:0]   m_axi_rresp,
+    input  logic [  1:0] m_axi_rresp,
     input  logic         m_axi_rlast,
     input  logic         m_axi_rvalid,
     output logic         m_axi_rready,
@@ -75,71 +75,71 @@ module apy_top
 
   localparam int unsigned TARGETS = KEY_BANKS + CORES;
 
-  logic rst_n_sync;
+  logic                       rst_n_sync;
 
   // Register file and dispatcher
-  ring_cfg_t    [RINGS-1:0] regs_disp_ring_cfg;
-  logic         [RINGS-1:0] regs_disp_enable_set;
-  logic         [RINGS-1:0] regs_disp_enable_clear;
-  logic         [RINGS-1:0] regs_disp_abort;
-  logic                     regs_disp_release_valid;
-  logic         [CTX_W-1:0] regs_disp_release_ctx;
-  ring_status_t [RINGS-1:0] disp_regs_ring_status;
-  logic         [RINGS-1:0] disp_regs_compl_written;
-  logic         [RINGS-1:0] disp_regs_ring_error;
-  logic                     disp_regs_reset_busy;
-  logic                     disp_regs_release_busy;
-  core_state_t  [CORES-1:0] disp_regs_core_state;
+  ring_cfg_t    [  RINGS-1:0] regs_disp_ring_cfg;
+  logic         [  RINGS-1:0] regs_disp_enable_set;
+  logic         [  RINGS-1:0] regs_disp_enable_clear;
+  logic         [  RINGS-1:0] regs_disp_abort;
+  logic                       regs_disp_release_valid;
+  logic         [  CTX_W-1:0] regs_disp_release_ctx;
+  ring_status_t [  RINGS-1:0] disp_regs_ring_status;
+  logic         [  RINGS-1:0] disp_regs_compl_written;
+  logic         [  RINGS-1:0] disp_regs_ring_error;
+  logic                       disp_regs_reset_busy;
+  logic                       disp_regs_release_busy;
+  core_state_t  [  CORES-1:0] disp_regs_core_state;
 
   // Dispatcher and DMA control port
-  logic                     disp_dma_ctl_valid;
-  logic                     dma_disp_ctl_ready;
-  ctl_cmd_t                 disp_dma_ctl;
-  logic                     dma_disp_rsp_valid;
-  ctl_rsp_t                 dma_disp_rsp;
+  logic                       disp_dma_ctl_valid;
+  logic                       dma_disp_ctl_ready;
+  ctl_cmd_t                   disp_dma_ctl;
+  logic                       dma_disp_rsp_valid;
+  ctl_rsp_t                   dma_disp_rsp;
 
   // Dispatcher and cores
-  logic        [CORES-1:0]  disp_core_job_valid;
-  logic        [CORES-1:0]  core_disp_job_ready;
-  job_t                     disp_core_job;
-  logic        [CORES-1:0]  core_disp_end_valid;
-  logic        [CORES-1:0]  disp_core_end_ready;
-  job_end_t    [CORES-1:0]  core_disp_end;
-  logic        [CORES-1:0]  disp_core_abort_valid;
-  logic        [CORES-1:0]  disp_core_abort_job_id;
-  core_state_t [CORES-1:0]  core_disp_state;
+  logic         [  CORES-1:0] disp_core_job_valid;
+  logic         [  CORES-1:0] core_disp_job_ready;
+  job_t                       disp_core_job;
+  logic         [  CORES-1:0] core_disp_end_valid;
+  logic         [  CORES-1:0] disp_core_end_ready;
+  job_end_t     [  CORES-1:0] core_disp_end;
+  logic         [  CORES-1:0] disp_core_abort_valid;
+  logic         [  CORES-1:0] disp_core_abort_job_id;
+  core_state_t  [  CORES-1:0] core_disp_state;
 
   // Dispatcher and key memory
-  logic                     disp_key_release_valid;
-  logic        [7:0]        disp_key_release_ctx;
-  logic                     key_disp_release_busy;
-  logic                     key_disp_reset_busy;
+  logic                       disp_key_release_valid;
+  logic         [        7:0] disp_key_release_ctx;
+  logic                       key_disp_release_busy;
+  logic                       key_disp_reset_busy;
 
   // Cores and DMA
-  logic        [CORES-1:0]  core_dma_cmd_valid;
-  logic        [CORES-1:0]  dma_core_cmd_ready;
-  dma_cmd_t    [CORES-1:0]  core_dma_cmd;
-  logic        [CORES-1:0]  core_dma_seed_valid;
-  logic        [CORES-1:0]  dma_core_seed_ready;
-  dma_cmd_t    [CORES-1:0]  core_dma_seed;
-  logic        [CORES-1:0]  core_dma_land_credit;
-  logic        [CORES-1:0]  core_dma_abort_valid;
-  logic        [CORES-1:0]  core_dma_abort_job_id;
-  logic        [CORES-1:0]  dma_core_abort_done;
+  logic         [  CORES-1:0] core_dma_cmd_valid;
+  logic         [  CORES-1:0] dma_core_cmd_ready;
+  dma_cmd_t     [  CORES-1:0] core_dma_cmd;
+  logic         [  CORES-1:0] core_dma_seed_valid;
+  logic         [  CORES-1:0] dma_core_seed_ready;
+  dma_cmd_t     [  CORES-1:0] core_dma_seed;
+  logic         [  CORES-1:0] core_dma_land_credit;
+  logic         [  CORES-1:0] core_dma_abort_valid;
+  logic         [  CORES-1:0] core_dma_abort_job_id;
+  logic         [  CORES-1:0] dma_core_abort_done;
 
   // Network ports
-  flit_t       [CORES:0]    init_noc_req_flit;
-  logic        [CORES:0]    init_noc_req_valid;
-  logic        [CORES:0]    noc_init_req_credit;
-  flit_t       [TARGETS-1:0] noc_tgt_req_flit;
-  logic        [TARGETS-1:0] noc_tgt_req_valid;
-  logic        [TARGETS-1:0] tgt_noc_req_credit;
-  flit_t       [TARGETS-1:0] tgt_noc_rsp_flit;
-  logic        [TARGETS-1:0] tgt_noc_rsp_valid;
-  logic        [TARGETS-1:0] noc_tgt_rsp_credit;
-  flit_t       [CORES:0]    noc_init_rsp_flit;
-  logic        [CORES:0]    noc_init_rsp_valid;
-  logic        [CORES:0]    init_noc_rsp_credit;
+  flit_t        [    CORES:0] init_noc_req_flit;
+  logic         [    CORES:0] init_noc_req_valid;
+  logic         [    CORES:0] noc_init_req_credit;
+  flit_t        [TARGETS-1:0] noc_tgt_req_flit;
+  logic         [TARGETS-1:0] noc_tgt_req_valid;
+  logic         [TARGETS-1:0] tgt_noc_req_credit;
+  flit_t        [TARGETS-1:0] tgt_noc_rsp_flit;
+  logic         [TARGETS-1:0] tgt_noc_rsp_valid;
+  logic         [TARGETS-1:0] noc_tgt_rsp_credit;
+  flit_t        [    CORES:0] noc_init_rsp_flit;
+  logic         [    CORES:0] noc_init_rsp_valid;
+  logic         [    CORES:0] init_noc_rsp_credit;
 
   apy_rst_sync u_rst_sync (
       .clk        (clk),
