@@ -13,3 +13,5 @@ dv/bind/apy_seq_sva.sv
 dv/bind/apy_spad_sva.sv
 dv/bind/apy_twiddle_sva.sv
 dv/bind/apy_perf_monitor.sv
+dv/bind/apy_mover_arb_sva.sv
+dv/bind/apy_dma_cmd_sva.sv

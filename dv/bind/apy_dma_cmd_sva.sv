@@ -1,0 +1,53 @@
+// Key acknowledgement counters of the DMA's command table
+module apy_dma_cmd_sva
+  import apy_pkg::*;
+  import apy_dma_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 16,
+    parameter int unsigned ENTRY_W = 4,
+    parameter int unsigned COUNT_W = 9
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              rd_cmd_key_sent_valid,
+    input logic       [ENTRY_W-1:0]          rd_cmd_key_sent_entry,
+    input key_event_t                        wr_cmd_key,
+    input logic       [ENTRIES-1:0][COUNT_W-1:0] acks_q
+);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    logic up;
+    logic down;
+
+    assign up = rd_cmd_key_sent_valid && (rd_cmd_key_sent_entry == ENTRY_W'(e));
+    assign down = wr_cmd_key.valid && wr_cmd_key.ack && (wr_cmd_key.entry == ENTRY_W'(e));
+
+    acks_rise_on_send :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (acks_q[e] > $past(acks_q[e])) |-> $past(up))
+    else $error("key acknowledgement count of entry %0d rose without a key write sent", e);
+
+    acks_fall_on_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (acks_q[e] < $past(acks_q[e])) && (acks_q[e] != '0) |-> $past(down))
+    else $error("key acknowledgement count of entry %0d fell without an acknowledgement", e);
+
+    acks_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) down |-> (acks_q[e] != '0) || up)
+    else $error("key acknowledgement of entry %0d with none outstanding", e);
+  end
+
+endmodule
+
+bind apy_dma_cmd apy_dma_cmd_sva #(
+    .ENTRIES(CMD_ENTRIES),
+    .ENTRY_W(ENTRY_W),
+    .COUNT_W(ACK_COUNT_W)
+) u_dma_cmd_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .rd_cmd_key_sent_valid(rd_cmd_key_sent_valid),
+    .rd_cmd_key_sent_entry(rd_cmd_key_sent_entry),
+    .wr_cmd_key           (wr_cmd_key),
+    .acks_q               (acks_q)
+);
