@@ -138,11 +138,36 @@ any run. ``make mutants`` applies each row to a copy of the RTL, checks that
 the copy builds and passes lint, and runs the row's test. These are
 deliberate test bugs, applied only to copies.
 
-MUTANT_RESULTS
+The first run of the 30 drawn rows killed 20. Two rows did not build (an
+index past the end of an array and a width that no longer fits) and left the
+table, and two rows drawn later took their place. Of the survivors, two got
+a test that catches them (``ring_bus_error`` and the new
+``abort_enable_clear``), two were caught once counter assertions were added
+for the mover's wait counts and the DMA's key acknowledgements, and one of
+the later rows got the new test ``illegal_fields``. One row is proved
+equivalent with the equivalence checker (``dv/mutants/equiv``), and two are
+waived in ``dv/mutants/waived.txt`` with their reasons. Every other row is
+killed by its test in ``make mutants``.
 
 What is not checked yet
 -----------------------
 
-The test list above is what runs. Line and branch coverage is not measured
-yet, and the proofs do not run in CI. Gaps that are known stand in the known
-issues of the README.
+Coverage
+--------
+
+``make coverage`` reads the Verilator runs of ``make test`` (the unit tests
+and every top-level test whose build has at most two cores) and counts, over
+``rtl/*.sv``, every source line inside a Verilator line or branch coverage
+point and every arm of an if, ternary or case. The target is 90% of lines and
+90% of branches. Exclusions, each with its reason, are in
+``dv/coverage/exclude.txt``, and the test plan's cover points (SVA ``cover
+property`` in ``dv/bind/apy_cover*.sv``) are listed in
+``dv/coverage/cover_points.txt``. Code that only the four-, eight- and
+sixteen-core builds elaborate is not counted. A cover point that no test hits
+yet is listed in ``dv/known_failures.txt`` and in the known issues.
+
+What is not checked yet
+-----------------------
+
+The test list above is what runs. The proofs do not run in CI yet. Gaps that
+are known stand in the known issues of the README.
