@@ -19,17 +19,29 @@ module apy_dma_cmd_sva
     logic up;
     logic down;
 
+    logic up_q;
+    logic down_q;
+    logic [COUNT_W-1:0] acks_past_q;
+
     assign up = rd_cmd_key_sent_valid && (rd_cmd_key_sent_entry == ENTRY_W'(e));
     assign down = wr_cmd_key.valid && wr_cmd_key.ack && (wr_cmd_key.entry == ENTRY_W'(e));
 
+    // Last cycle's events and count, registered here so that both simulators
+    // sample them alike
+    always_ff @(posedge clk) begin
+      up_q <= up;
+      down_q <= down;
+      acks_past_q <= acks_q[e];
+    end
+
     acks_rise_on_send :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (acks_q[e] > $past(acks_q[e])) |-> $past(up))
+                     (acks_q[e] > acks_past_q) |-> up_q)
     else $error("key acknowledgement count of entry %0d rose without a key write sent", e);
 
     acks_fall_on_ack :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     (acks_q[e] < $past(acks_q[e])) && (acks_q[e] != '0) |-> $past(down))
+                     (acks_q[e] < acks_past_q) && (acks_q[e] != '0) |-> down_q)
     else $error("key acknowledgement count of entry %0d fell without an acknowledgement", e);
 
     acks_no_underflow :
