@@ -50,8 +50,8 @@ Checks
      - ``make model`` (outside CI)
    * - Montgomery reducer, constant-time miter, tag isolation, network order
        and progress
-     - ``dv/formal``
-     - ``make formal`` (outside CI until every proof passes)
+     - not yet in the repository
+     - not run (see the known issues)
 
 Every top-level test runs in the simulator. Verilator runs the tests whose
 build has at most two cores, because its compile time grows with the core
@@ -164,10 +164,11 @@ point and every arm of an if, ternary or case. The target is 90% of lines and
 property`` in ``dv/bind/apy_cover*.sv``) are listed in
 ``dv/coverage/cover_points.txt``. Code that only the four-, eight- and
 sixteen-core builds elaborate is not counted. A cover point that no test hits
-yet is listed in ``dv/known_failures.txt`` and in the known issues.
+fails the target unless it is listed in ``dv/known_failures.txt`` and in the
+known issues.
 
 What is not checked yet
 -----------------------
 
-The test list above is what runs. The proofs do not run in CI yet. Gaps that
+The test list above is what runs. No proof runs yet. Gaps that
 are known stand in the known issues of the README.

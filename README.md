@@ -1,0 +1,159 @@
+# Apiary-NTT
+
+Apiary-NTT is a lattice-cryptography offload engine in SystemVerilog. Host
+software queues jobs in rings in its own memory, and the block runs each job on
+one of its cores: a short program of negacyclic number-theoretic transforms
+(64 to 4,096 points, any odd modulus below 2^31), pointwise arithmetic and
+moves between the core's scratchpad, host buffers and a 256 KiB key memory
+whose lines are tagged by owner context. A job's timing and addresses never
+depend on coefficient or key data, and no core ever sees a key line owned by
+another context.
+
+```
+             AXI4-Lite                                AXI4 256-bit manager
+                 |                                             |
+        +--------v---------+   descriptors, completions  +-----v-----+
+        | host registers   |<--------------------------->|    DMA    |
+        | dispatcher       |        control port         | 16 bursts |
+        +--+------------+--+                             +--+----+---+
+   jobs,   |            | irq                 commands,     |    |
+   abort   |                                  landing credits    |
+        +--v--------------------------------------------------------v--+
+        |        network: request plane and response plane             |
+        +--+-----------+-----------+-------------+-----------------+----+
+           |           |           |             |                 |
+       +---v---+   +---v---+   +---v---+   +-----v-----+     +-----v-----+
+       | core0 |   | core1 |...| coreN |   | key bank0 | ... | key bank15|
+       +-------+   +-------+   +-------+   +-----------+     +-----------+
+   core: sequencer -> address generator -> scratchpad (8 banks) -> lanes
+         -> scratchpad; twiddle store; target-port mover; key port
+```
+
+## Features
+
+- CORES = 1, 2, 4, 8 (default) or 16 cores, LANES = 2, 4 (default) or 8
+  Montgomery butterfly lanes per core, one clock, one active-low reset.
+- Forward (Cooley-Tukey) and inverse (Gentleman-Sande) negacyclic transforms,
+  complete or one layer short, in place with no reordering pass; PMUL, PADD,
+  PSUB and BASEMUL; N, q and the layer count set per job.
+- Conflict-free banked scratchpad at every N and LANES, two interleaved
+  compute streams, movers that use the banks the lanes leave free.
+- Twiddles computed just ahead of the lanes from two 64-entry seed tables
+  fetched with every job, so jobs on different moduli follow each other
+  without a table load.
+- Eight rings with descriptor prefetch, completion entries reserved at fetch,
+  completions with a phase bit, per-ring abort, interrupt, context release.
+- Key memory of 4,096 lines in sixteen banks with owner tags, zeroed faulting
+  reads, dropped foreign writes, reset and release sweeps.
+- AXI4 manager with sixteen bursts in flight, read data interleaved across IDs,
+  out-of-order write responses, 4 KiB-safe INCR bursts, clean abort.
+
+The behaviour at the ports and registers is specified in
+[doc/interface.rst](doc/interface.rst), the design is explained in
+[doc/architecture.rst](doc/architecture.rst), and the C register header is
+[sw/apy_regs.h](sw/apy_regs.h).
+
+## Building and testing
+
+The test command is `make test`. `.ci/run` installs what the checks need and
+runs `make lint`, `make test`, `make elab` and `make mutants`.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on each shipped build |
+| `make test` | the reference model's own checks, the lane and address generator unit tests, and every top-level test in the simulator and in Verilator |
+| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | planted faults from `dv/mutants/table.tsv`, each run against its test |
+| `make model` | the Murphi models of the network and key bank (outside CI) |
+| `make synth` | synthesis and timing of the default build at the ASAP7 slow corner (outside CI) |
+
+The simulator, synthesis, layout and equivalence tools are named only in
+[tools/](tools/README.rst).
+
+## Measured results
+
+Figures of the default build (CORES = 8, LANES = 4) unless the row says
+otherwise. `make test` writes them to `build/top/results.txt`.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| butterfly utilization, forward NTT, N = 1,024 | at least 85% | 90.1% (1,280 issue cycles over 1,420) | `make test` |
+| the same at LANES = 2 (one core) | reported beside | 94.8% | `make test` (`job_n1024`) |
+| utilization, two NTTs interleaved, N = 64 | at least 60% | 65.8% (96 over 146) | `make test` (`perf_pair_n64`) |
+| the same at LANES = 2 (one core) | reported beside | 80.8% | `make test` (`interleave_pairs_l2`) |
+| the same two figures at LANES = 8 (one core) | reported beside | 69.4% for a forward NTT at N = 1,024 beside a load that steals 30 cycles (81.4% for an INTT alone); 36.9% for two NTTs at N = 64 whose second starts 17 cycles late | `make test` (`lanes8_mixed`, `interleave_pairs_l8`) |
+| cores busy, 64 jobs across the rings, keys resident | at least 90% | 95.7% | `make test` (`multicore_c8`) |
+| unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
+| constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
+| lines and branches of the RTL covered (builds of one and two cores), test-plan cover points | at least 90% each, every cover point | 99.4% of lines, 97.7% of branches, 31 of 31 cover points, measured on a development tree that also held the unlanded timing edits; CI prints the figure of the landed RTL | `make coverage` |
+| planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
+
+The first synthesis of the default build at 400 MHz at the ASAP7 slow corner
+(`make synth`) gave 2,354,086 cells (519,303 registers) and misses the clock:
+
+| unit | cells | worst slack (ps) |
+|---|---|---|
+| lane | 329,376 | -445 |
+| compute pipeline | 234,320 | +860 |
+| sequencer | 89,752 | -352 |
+| scratchpad | 30,944 | +1,142 |
+| twiddle store | 491,464 | -365 |
+| mover | 359,776 | +116 |
+| key port | 142,580 | -23 |
+| network | 241,419 | -40 |
+| key memory | 341,496 | -210 |
+| DMA | 60,303 | -105 |
+| dispatcher | 16,895 | -293 |
+| host registers | 6,615 | +826 |
+
+## Known issues
+
+Each line names a gap and its reason. Tests that fail stay in the suite and
+are listed in `dv/known_failures.txt`; there are none at present.
+
+- Timing at 400 MHz is not met in synthesis. The first synthesis of the
+  default build (`make synth`) misses in eight units, worst by 445 ps in the
+  lane (table above). Timed with pin loads only, every failing path meets, and
+  two units placed alone met with margin, so most of the miss is the wire-load
+  estimate of a 2.3 million cell netlist. A second attempt that pipelines the
+  sequencer's fetch address, the dispatcher's control address, the DMA's key
+  acknowledgement count, the key bank's tag write enable and the multiplier's
+  operand fan-out is under way and has not landed.
+- Layout (`make pnr`), equivalence of netlists to the RTL and the gate-level
+  run from unknown state have not been run.
+- The mover's 32-flit landing buffer (9,696 bits per core) is held in flops,
+  not behind a RAM wrapper, and synthesis runs with a raised memory limit
+  for it.
+- The first faulting key line is the first to arrive within an instruction,
+  while the interface specification asks for the lowest-numbered faulting line
+  of the earliest faulting instruction. The current tests cannot tell the two
+  apart.
+- The dispatcher keeps one control command (descriptor read or completion
+  write) in flight, which costs two host round trips per job. Cores busy still
+  measures 95.7%.
+- Verilator runs only the tests whose build has at most two cores, because
+  its compile time at eight or sixteen cores is long (over 30 minutes at 16
+  cores on a loaded machine). At eight cores the two simulators were seen to
+  differ by a few cycles on one seed, which points at testbench ordering and
+  has not been traced.
+- Coverage counts only code that the one- and two-core builds elaborate.
+- Design-review cases 8 and 10 and second-review case 6 have tests of their
+  results only: the wait of a job for its seeds, the load rate of other cores
+  during a transform and the idle time after a short job are not measured.
+- Two review cases of isolation are not yet tests: a tag changed by the
+  release sweep one cycle before, in the same cycle as and one cycle after a
+  read's bank access, and a retagging write racing a read of another context.
+  The Murphi counterexamples are described in `doc/protocol_models.rst` but
+  are not yet top-level tests.
+- The four proofs are not in the repository yet. They were written against a
+  width parameter of the multiplier that belongs to the unlanded second timing
+  attempt, so they land with it; until then `make formal` does not exist and
+  CI runs no proof.
+- An abort with all sixteen bursts in flight under read interleaving has no
+  dedicated top-level test; `dr7_abort` aborts a running job.
+- Utilization at LANES = 8 is below the default build's targets (see the
+  table); the targets are stated for the default build.
+- Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
+- Synthesis lint warns that at CORES = 1 two reads in the dispatcher index
+  past a one-entry array.
