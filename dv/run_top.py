@@ -21,6 +21,15 @@ def read_meta(folder):
     return meta
 
 
+def expand(template, fill):
+    """Split a command template and put each {key} word's list in its place."""
+    words = []
+    for word in template.split():
+        key = word.strip("{}")
+        words += fill[key] if word.startswith("{") and key in fill else [word]
+    return words
+
+
 def run(cmd, log, timeout):
     with open(log, "w") as out:
         try:
@@ -108,11 +117,7 @@ def main():
             if "sim" in simulators:
                 fill = {"files": [f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files],
                         "top": ["tb_top"], "seed": [seed], "plus": [*args.extra.split(), *plus]}
-                cmd = []
-                for word in args.sim.split():
-                    key = word.strip("{}")
-                    cmd += fill[key] if word.startswith("{") and key in fill else [word]
-                jobs.append((name, "sim", cmd, build / f"{name}.sim.log"))
+                jobs.append((name, "sim", expand(args.sim, fill), build / f"{name}.sim.log"))
             if (cores, lanes) in binaries:
                 cmd = [str(binaries[(cores, lanes)]), f"+verilator+seed+{seed}", *plus]
                 if args.coverage:

@@ -11,6 +11,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from run_top import expand, read_meta  # noqa: E402
 
 
 def rewrite_list(source, target, copy):
@@ -30,14 +33,6 @@ def run(cmd, log, timeout):
         except subprocess.TimeoutExpired:
             out.write("\nwall-clock time-out\n")
             return None
-
-
-def expand(template, fill):
-    words = []
-    for word in template.split():
-        key = word.strip("{}")
-        words += fill[key] if word.startswith("{") and key in fill else [word]
-    return words
 
 
 def one(row, args):
@@ -64,10 +59,10 @@ def one(row, args):
         top, plus, seed = f"tb_{name}", [], "1"
     else:
         rewrite_list("rtl/apy.f", work / "apy.f", copy)
-        meta = dict(l.split(None, 1) for l in (pathlib.Path(args.vectors) / name / "meta.txt").read_text().splitlines() if l.strip())
+        meta = read_meta(pathlib.Path(args.vectors) / name)
         files = ["-f", str(work / "apy.f"), "-f", "dv/bind/bind.f", "-f", "dv/tb/tb.f",
-                 f"+define+APY_CORES={meta['cores'].strip()}", f"+define+APY_LANES={meta['lanes'].strip()}"]
-        top, seed = "tb_top", meta.get("seed", "1").strip()
+                 f"+define+APY_CORES={meta['cores']}", f"+define+APY_LANES={meta['lanes']}"]
+        top, seed = "tb_top", meta.get("seed", "1")
         plus = [f"+vectors={pathlib.Path(args.vectors) / name}", f"+seed={seed}"]
 
     fill = {"files": files, "top": [top], "seed": [seed], "plus": plus}
