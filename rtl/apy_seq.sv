@@ -109,6 +109,15 @@ module apy_seq #(
   logic                          pending_id_q;
   logic                          start_q;
 
+  // Copies of current_id_q. The job table's data mux loads current_data_id_q
+  // with several hundred bits, and current_flag_id_q picks only the flags that
+  // decide issue, so neither load sits on the issue enables. keep stops
+  // synthesis from joining the registers.
+  (* keep *)
+  logic                          current_data_id_q;
+  (* keep *)
+  logic                          current_flag_id_q;
+
   // Seed fetch of each job
   logic      [         JOBS-1:0] seed_queued_q;
   logic      [         JOBS-1:0] seed_wait_q;
@@ -206,30 +215,36 @@ module apy_seq #(
   assign core_disp_job_ready = !pending_valid_q && seed_push_ready;
 
   assign current_ctrl = job_ctrl_q[current_id_q];
-  assign current_data = job_data_q[current_id_q];
+  assign current_data = job_data_q[current_data_id_q];
 
   // Residency and the job table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_valid_q <= 1'b0;
-      current_id_q    <= 1'b0;
-      pending_valid_q <= 1'b0;
-      pending_id_q    <= 1'b0;
-      start_q         <= 1'b0;
+      current_valid_q   <= 1'b0;
+      current_id_q      <= 1'b0;
+      current_data_id_q <= 1'b0;
+      current_flag_id_q <= 1'b0;
+      pending_valid_q   <= 1'b0;
+      pending_id_q      <= 1'b0;
+      start_q           <= 1'b0;
     end else begin
       start_q <= become_current;
       if (end_fire) begin
         if (pending_valid_q) begin
-          current_id_q    <= pending_id_q;
-          pending_valid_q <= 1'b0;
+          current_id_q      <= pending_id_q;
+          current_data_id_q <= pending_id_q;
+          current_flag_id_q <= pending_id_q;
+          pending_valid_q   <= 1'b0;
         end else begin
           current_valid_q <= 1'b0;
         end
       end
       if (job_accept) begin
         if (accept_current) begin
-          current_valid_q <= 1'b1;
-          current_id_q    <= accept_id;
+          current_valid_q   <= 1'b1;
+          current_id_q      <= accept_id;
+          current_data_id_q <= accept_id;
+          current_flag_id_q <= accept_id;
         end else begin
           pending_valid_q <= 1'b1;
           pending_id_q    <= accept_id;
@@ -362,8 +377,8 @@ module apy_seq #(
   );
 
   // Fetch and issue run only while the job is live
-  assign stopped = (status_q != STATUS_OK) || seed_error_q[current_id_q]
-      || abort_request_q[current_id_q];
+  assign stopped = (status_q != STATUS_OK) || seed_error_q[current_flag_id_q]
+      || abort_request_q[current_flag_id_q];
   assign run = current_valid_q && !start_q && !end_valid_q && !stopped;
 
   apy_seq_fetch u_fetch (
@@ -398,7 +413,7 @@ module apy_seq #(
       .rst_n              (rst_n),
       .job_start          (start_q),
       .issue_enable       (run),
-      .seed_ready         (seed_ok_q[current_id_q]),
+      .seed_ready         (seed_ok_q[current_flag_id_q]),
       .job_log2n          (current_ctrl.log2n),
       .job_layers         (current_ctrl.layers),
       .job_buf_addr       (current_data.buf_addr),

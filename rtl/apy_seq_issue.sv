@@ -56,6 +56,8 @@ module apy_seq_issue
   localparam int unsigned BUFFERS = 3;
   localparam logic [3:0] LOG2_BEAT_COEFS = 4'd3;
   localparam logic [3:0] LOG2_LINE_COEFS = 4'd4;
+  localparam int unsigned OFFSET_W = $bits(head_instr.offset);
+  localparam int unsigned HIGH_W = HOST_ADDR_W - OFFSET_W;
 
   // Head and decode registers
   logic                               s1_valid_q;
@@ -87,7 +89,11 @@ module apy_seq_issue
   logic                               keys_bad;
   logic                               align_bad;
   logic                               basemul_bad;
+  logic                               bases_load_q;
+  logic        [HOST_ADDR_W-1:0]      buffer_bases_q       [BUFFERS];
   logic        [HOST_ADDR_W-1:0]      buffer_base;
+  logic        [HOST_ADDR_W-1:0]      s1_base_q;
+  logic        [     OFFSET_W:0]      host_low;
   logic        [HOST_ADDR_W-1:0]      host_addr;
   logic        [LINE_SPAN_W-1:0]      key_lines;
   logic        [LINE_SPAN_W-1:0]      key_end;
@@ -113,6 +119,7 @@ module apy_seq_issue
   logic        [    ENTRY_W-1:0]      issue_entry;
   entry_mask_t                        clear;
   logic        [TAG_INDEX_W-1:0]      notice_entry;
+  logic        [     HIGH_W-1:0]      issue_host_high;
 
   // Head register
   assign s2_take  = !s2_valid_q || issue_fire;
@@ -136,6 +143,7 @@ module apy_seq_issue
     if (head_pop) begin
       s1_instr_q <= head_instr;
       s1_index_q <= head_index;
+      s1_base_q  <= buffer_base;
     end
     if (s2_take && s1_valid_q) s2_q <= decoded;
   end
@@ -145,16 +153,34 @@ module apy_seq_issue
   assign slot_a_bit = SLOTS'(1'b1) << s1_instr_q.slot_a;
   assign slot_b_bit = SLOTS'(1'b1) << s1_instr_q.slot_b;
   assign buffer_bit = BUFFERS'(1'b1) << s1_instr_q.buffer;
-  assign host_addr  = buffer_base + HOST_ADDR_W'(s1_instr_q.offset);
+  assign host_low   = {1'b0, s1_base_q[OFFSET_W-1:0]} + {1'b0, s1_instr_q.offset};
+  assign host_addr  = {s1_base_q[HOST_ADDR_W-1:OFFSET_W], host_low[OFFSET_W-1:0]};
   assign key_lines  = LINE_SPAN_W'(1'b1) << (job_log2n - LOG2_LINE_COEFS);
   assign key_end    = LINE_SPAN_W'(s1_instr_q.line) + key_lines;
 
-  // Buffer 3 has no base and is refused below
+  // Host address, buffer base plus offset, in two halves. The job's bases are
+  // copied off the job table's mux in the cycle after its start, which is
+  // still long before its first instruction can reach the head, so job_start
+  // does not have to drive their enables. The base is chosen as the
+  // instruction enters the head register. Decode adds the low half, but the
+  // carry into the high half is only added at issue. That keeps a 64-bit carry
+  // chain out of one cycle. Buffer 3 has no base and is refused below.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bases_load_q <= 1'b0;
+    else bases_load_q <= job_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bases_load_q) begin
+      for (int b = 0; b < BUFFERS; b++) buffer_bases_q[b] <= job_buf_addr[b];
+    end
+  end
+
   always_comb begin
-    case (s1_instr_q.buffer)
-      2'd0: buffer_base = job_buf_addr[0];
-      2'd1: buffer_base = job_buf_addr[1];
-      2'd2: buffer_base = job_buf_addr[2];
+    case (head_instr.buffer)
+      2'd0: buffer_base = buffer_bases_q[0];
+      2'd1: buffer_base = buffer_bases_q[1];
+      2'd2: buffer_base = buffer_bases_q[2];
       default: buffer_base = '0;
     endcase
   end
@@ -171,6 +197,7 @@ module apy_seq_issue
     decoded.unit       = UNIT_COMPUTE;
     decoded.dma_op     = DMA_HLOAD;
     decoded.host_addr  = host_addr;
+    decoded.host_carry = host_low[OFFSET_W];
     decoded.beats      = BEAT_COUNT_W'(1'b1) << (job_log2n - LOG2_BEAT_COEFS);
     decoded.local_addr = 16'(s1_instr_q.line);
     uses_d             = 1'b0;
@@ -382,11 +409,13 @@ module apy_seq_issue
     issue_dma_cmd.op         = s2_q.dma_op;
     issue_dma_cmd.job_id     = job_id;
     issue_dma_cmd.tag        = {job_generation, dma_entry};
-    issue_dma_cmd.host_addr  = s2_q.host_addr;
+    issue_dma_cmd.host_addr  = {issue_host_high, s2_q.host_addr[OFFSET_W-1:0]};
     issue_dma_cmd.beats      = s2_q.beats;
     issue_dma_cmd.local_addr = s2_q.local_addr;
     issue_dma_cmd.ctx        = job_ctx;
   end
+
+  assign issue_host_high = s2_q.host_addr[HOST_ADDR_W-1:OFFSET_W] + HIGH_W'(s2_q.host_carry);
 
   // Completions
   assign notice_entry = notice_tag[TAG_INDEX_W-1:0];

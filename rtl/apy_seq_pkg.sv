@@ -47,7 +47,8 @@ package apy_seq_pkg;
     UNIT_DMA     = 2'd2
   } unit_e;
 
-  // Decoded instruction, waiting for issue
+  // Decoded instruction, waiting for issue. The host address carries the
+  // buffer base's high half until host_carry is added at issue.
   typedef struct packed {
     logic [7:0]              index;
     unit_e                   unit;
@@ -61,6 +62,7 @@ package apy_seq_pkg;
     logic [KEY_LINE_W-1:0]   line;
     dma_op_e                 dma_op;
     logic [HOST_ADDR_W-1:0]  host_addr;
+    logic                    host_carry;
     logic [BEAT_COUNT_W-1:0] beats;
     logic [15:0]             local_addr;
   } decoded_t;
