@@ -274,13 +274,24 @@ module apy_dispatch
     assign guard_clear[core] = (guard_q[core] == '0) && !job_valid_q[core];
   end
 
-  // Completion queue, fed by the cores and by the buffer head
+  // Completion queue, fed by the cores and by the buffer head. The chosen
+  // record waits a cycle in a register before it enters the queue, to keep the
+  // source arbiter off the queue's write enables. The register counts as a
+  // queue entry, so the queue always has room for it.
+  localparam int unsigned ROOM_W = $clog2(COMPL_DEPTH + 1) + 1;
+
   logic [SOURCES-1:0] source_request;
   logic [SOURCES-1:0] source_grant;
   logic [SOURCE_W-1:0] source_index;
-  logic cq_push_ready;
+  logic source_ready;
   logic cq_push_valid;
   compl_entry_t cq_push_entry;
+  logic stage_valid_q;
+  compl_entry_t stage_entry_q;
+  // The register's push always finds room, because the register counts as an entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The end's job_id only clears its abort, below
   /* verilator lint_off UNUSEDSIGNAL */
   job_end_t end_record;
@@ -288,9 +299,10 @@ module apy_dispatch
   logic [$clog2(COMPL_DEPTH+1)-1:0] cq_count;
 
   assign source_request = {head_retire, core_disp_end_valid};
-  assign cq_push_valid = (source_request != '0) && cq_push_ready;
-  assign disp_core_end_ready = cq_push_ready ? source_grant[CORES-1:0] : '0;
-  assign head_retire_grant = cq_push_ready && source_grant[SOURCE_BUFFER];
+  assign source_ready = ROOM_W'(cq_count) + ROOM_W'(stage_valid_q) < ROOM_W'(COMPL_DEPTH);
+  assign cq_push_valid = (source_request != '0) && source_ready;
+  assign disp_core_end_ready = source_ready ? source_grant[CORES-1:0] : '0;
+  assign head_retire_grant = source_ready && source_grant[SOURCE_BUFFER];
 
   apy_rr_arb #(
       .N(SOURCES)
@@ -298,7 +310,7 @@ module apy_dispatch
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (source_request),
-      .advance    (cq_push_ready),
+      .advance    (source_ready),
       .grant      (source_grant),
       .grant_index(source_index)
   );
@@ -324,15 +336,24 @@ module apy_dispatch
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid_q <= 1'b0;
+    else stage_valid_q <= cq_push_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cq_push_valid) stage_entry_q <= cq_push_entry;
+  end
+
   apy_fifo #(
       .WIDTH($bits(compl_entry_t)),
       .DEPTH(COMPL_DEPTH)
   ) u_compl_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(cq_push_valid),
-      .push_ready(cq_push_ready),
-      .push_data (cq_push_entry),
+      .push_valid(stage_valid_q),
+      .push_ready(queue_push_ready),
+      .push_data (stage_entry_q),
       .pop_valid (cq_ring_valid),
       .pop_ready (ring_cq_pop),
       .pop_data  (cq_ring_entry),
@@ -385,8 +406,8 @@ module apy_dispatch
   assign disp_core_abort_valid  = abort_valid_q;
   assign disp_core_abort_job_id = abort_job_id_q;
 
-  // One-hot grants and queue counts are not needed here
+  // One-hot grants and the buffer count are not needed here
   logic unused_counts;
-  assign unused_counts = ^{desc_count, cq_count, idle_grant, open_grant};
+  assign unused_counts = ^{desc_count, idle_grant, open_grant};
 
 endmodule

@@ -41,6 +41,7 @@ module apy_dispatch_ring
 
   typedef enum logic [2:0] {
     CTL_IDLE,
+    CTL_LOOKUP,
     CTL_PREP,
     CTL_CMD,
     CTL_RSP,
@@ -69,7 +70,8 @@ module apy_dispatch_ring
   logic       [  RINGS-1:0] fetch_error;
   logic       [  RINGS-1:0] write_error;
 
-  assign fetch_busy = !ctl_write_q && (ctl_state_q inside {CTL_PREP, CTL_CMD, CTL_RSP, CTL_PUSH});
+  assign fetch_busy = !ctl_write_q &&
+      (ctl_state_q inside {CTL_LOOKUP, CTL_PREP, CTL_CMD, CTL_RSP, CTL_PUSH});
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
     // The fetch rule reads the counters and size only
@@ -161,25 +163,52 @@ module apy_dispatch_ring
   );
 
   // Command build
+  // The entry address is built over two states, to keep the ring mux, the size
+  // mask and a 59-bit carry chain out of one cycle. The lookup state adds the
+  // entry offset to the low bits of the ring's base, and the prepare state
+  // carries into the high bits. Both queues count in 32-byte units here, a
+  // descriptor being two.
+  localparam int unsigned UNIT_SHIFT = 5;
+  localparam int unsigned UNIT_ADDR_W = HOST_ADDR_W - UNIT_SHIFT;
+  localparam int unsigned OFFSET_W = COUNT_W + 1;
+  localparam int unsigned HIGH_W = UNIT_ADDR_W - OFFSET_W;
+
   // The record does not carry its ring, and a command needs the bases and size only
   /* verilator lint_off UNUSEDSIGNAL */
   compl_entry_t                   compl_q;
-  ring_cfg_t                      prep_cfg;
+  ring_cfg_t                      lookup_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    COUNT_W-1:0] prep_count;
-  logic         [    COUNT_W-1:0] prep_index;
-  logic         [HOST_ADDR_W-1:0] prep_sq_addr;
-  logic         [HOST_ADDR_W-1:0] prep_cq_addr;
+  logic         [    COUNT_W-1:0] lookup_count;
+  logic         [    COUNT_W-1:0] lookup_index;
+  logic         [UNIT_ADDR_W-1:0] lookup_base;
+  logic         [   OFFSET_W-1:0] lookup_offset;
+  logic         [     HIGH_W-1:0] lookup_high_q;
+  logic         [     OFFSET_W:0] lookup_low_q;
+  logic                           lookup_phase_q;
+  logic         [HOST_ADDR_W-1:0] prep_addr;
   compl_t                         prep_record;
   logic                           prep_cancel;
   logic                           ctl_valid_q;
   ctl_cmd_t                       ctl_cmd_q;
 
-  assign prep_cfg = regs_disp_ring_cfg[ctl_ring_q];
-  assign prep_count = ctl_write_q ? cq_tail_q[ctl_ring_q] : sq_head_q[ctl_ring_q];
-  assign prep_index = prep_count & size_mask(prep_cfg.size);
-  assign prep_sq_addr = {prep_cfg.sq_base + (HOST_ADDR_W - 6)'(prep_index), 6'b0};
-  assign prep_cq_addr = {prep_cfg.cq_base + (HOST_ADDR_W - 5)'(prep_index), 5'b0};
+  assign lookup_cfg = regs_disp_ring_cfg[ctl_ring_q];
+  assign lookup_count = ctl_write_q ? cq_tail_q[ctl_ring_q] : sq_head_q[ctl_ring_q];
+  assign lookup_index = lookup_count & size_mask(lookup_cfg.size);
+
+  assign lookup_base = ctl_write_q ? lookup_cfg.cq_base : {lookup_cfg.sq_base, 1'b0};
+  assign lookup_offset = ctl_write_q ? OFFSET_W'(lookup_index) : {lookup_index, 1'b0};
+
+  always_ff @(posedge clk) begin
+    if (ctl_state_q == CTL_LOOKUP) begin
+      lookup_high_q  <= lookup_base[UNIT_ADDR_W-1:OFFSET_W];
+      lookup_low_q   <= {1'b0, lookup_base[OFFSET_W-1:0]} + {1'b0, lookup_offset};
+      lookup_phase_q <= !lookup_count[lookup_cfg.size];
+    end
+  end
+
+  assign prep_addr = {
+    lookup_high_q + HIGH_W'(lookup_low_q[OFFSET_W]), lookup_low_q[OFFSET_W-1:0], UNIT_SHIFT'(0)
+  };
 
   // The phase bit is 1 on even passes through the queue
   always_comb begin
@@ -188,14 +217,15 @@ module apy_dispatch_ring
     prep_record.status = compl_q.status;
     prep_record.instr_index = compl_q.instr_index;
     prep_record.core = compl_q.core;
-    prep_record.phase = !prep_count[prep_cfg.size];
+    prep_record.phase = lookup_phase_q;
     prep_record.fault_count = compl_q.fault_count;
     prep_record.fault_line = compl_q.fault_line;
     prep_record.fault_line_valid = compl_q.fault_line_valid;
     prep_record.cycles = compl_q.cycles;
   end
 
-  // A ring disabled, aborted or stopped since it was chosen is not fetched
+  // A ring disabled, aborted or stopped since it was chosen is not fetched,
+  // whether that is seen in the lookup or the prepare state
   assign prep_cancel = !ctl_write_q && !ring_active[ctl_ring_q];
 
   always_ff @(posedge clk) begin
@@ -203,7 +233,7 @@ module apy_dispatch_ring
 
     if ((ctl_state_q == CTL_PREP) && !prep_cancel) begin
       ctl_cmd_q.write <= ctl_write_q;
-      ctl_cmd_q.host_addr <= ctl_write_q ? prep_cq_addr : prep_sq_addr;
+      ctl_cmd_q.host_addr <= prep_addr;
       ctl_cmd_q.beats <= ctl_write_q ? COMPL_BEATS : DESC_BEATS;
       ctl_cmd_q.data <= ctl_write_q ? prep_record : '0;
     end
@@ -304,14 +334,15 @@ module apy_dispatch_ring
             ctl_write_q    <= 1'b1;
             ctl_ring_q     <= cq_ring_entry.ring;
             prefer_fetch_q <= 1'b1;
-            ctl_state_q    <= CTL_PREP;
+            ctl_state_q    <= CTL_LOOKUP;
           end else if (choose_fetch) begin
             ctl_write_q    <= 1'b0;
             ctl_ring_q     <= fetch_grant_index;
             prefer_fetch_q <= 1'b0;
-            ctl_state_q    <= CTL_PREP;
+            ctl_state_q    <= CTL_LOOKUP;
           end
         end
+        CTL_LOOKUP: ctl_state_q <= prep_cancel ? CTL_SETTLE : CTL_PREP;
         CTL_PREP: begin
           if (prep_cancel) begin
             ctl_state_q <= CTL_SETTLE;
@@ -337,7 +368,7 @@ module apy_dispatch_ring
           end
         end
         CTL_PUSH: ctl_state_q <= CTL_SETTLE;
-        default:  ctl_state_q <= CTL_IDLE;
+        default: ctl_state_q <= CTL_IDLE;
       endcase
     end
   end
