@@ -68,6 +68,8 @@ module apy_dma_cmd
   logic        [CMD_ENTRIES-1:0]                  live_q;
   logic        [CMD_ENTRIES-1:0]                  aborted_q;
   logic        [CMD_ENTRIES-1:0]                  issued_q;
+  logic                                           last_burst_q;
+  logic        [    ENTRY_W-1:0]                  last_burst_entry_q;
   logic        [CMD_ENTRIES-1:0]                  done_q;
   logic        [CMD_ENTRIES-1:0]                  error_q;
   logic        [CMD_ENTRIES-1:0]                  fault_line_valid_q;
@@ -84,6 +86,7 @@ module apy_dma_cmd
   logic        [ REQUESTERS-1:0]                  accept_grant;
   logic        [      REQ_W-1:0]                  accept_index;
   logic                                           accept_fire;
+  logic                                           accept_blocked;
   logic                                           entry_free_any;
   logic        [    ENTRY_W-1:0]                  entry_free_index;
   dma_cmd_t                                       accept_cmd;
@@ -126,26 +129,32 @@ module apy_dma_cmd
     // Commands of a job under abort are taken and dropped
     assign request_drop[r] = request_valid[r] && abort_pending_q[CORE][request_cmd[r].job_id];
     assign accept_request[r] = request_valid[r] && !request_drop[r] && issue_cmd_idle[r] &&
-        !core_dma_abort_valid[CORE] && entry_free_any;
+        entry_free_any;
   end
 
   for (genvar c = 0; c < CORES; c++) begin : g_ready
-    assign dma_core_cmd_ready[c]  = accept_grant[c] || request_drop[c];
-    assign dma_core_seed_ready[c] = accept_grant[CORES+c] || request_drop[CORES+c];
+    assign dma_core_cmd_ready[c] = (accept_grant[c] && !accept_blocked) || request_drop[c];
+    assign dma_core_seed_ready[c] = (accept_grant[CORES+c] && !accept_blocked) ||
+        request_drop[CORES+c];
   end
 
+  // Nothing is taken from a core in the cycle of its abort. The abort is
+  // applied after the choice, to keep it off the arbiter, and that cycle takes
+  // no command at all.
   apy_rr_arb #(
       .N(REQUESTERS)
   ) u_accept_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (accept_request),
-      .advance    (1'b1),
+      .advance    (!accept_blocked),
       .grant      (accept_grant),
       .grant_index(accept_index)
   );
 
-  assign accept_fire = |accept_request;
+  assign accept_blocked = ((accept_grant[CORES-1:0] | accept_grant[REQUESTERS-1:CORES]) &
+      core_dma_abort_valid) != '0;
+  assign accept_fire = (accept_request != '0) && !accept_blocked;
   assign accept_cmd = request_cmd[accept_index];
   assign accept_core = (accept_index >= REQ_W'(CORES)) ? CORE_W'(accept_index - REQ_W'(CORES)) :
       CORE_W'(accept_index);
@@ -182,14 +191,14 @@ module apy_dma_cmd
   end
 
   // Notice choice among finished commands whose core has a landing credit.
-  // An entry named by this cycle's abort gets no notice either, so the core
-  // never sees a notice of a job it has started to abort.
+  // When this cycle's abort names the chosen entry, no notice goes out in this
+  // cycle, so the core never sees a notice of a job it has started to abort.
+  // The abort is applied after the choice to keep it off the arbiter.
   assign land_avail_wide = MAX_CORES'(issue_land_avail);
 
   always_comb begin
     for (int e = 0; e < CMD_ENTRIES; e++) begin
-      notice_request[e] = done_q[e] && !aborted_q[e] && !abort_hit[e] &&
-          land_avail_wide[info_q[e].core];
+      notice_request[e] = done_q[e] && !aborted_q[e] && land_avail_wide[info_q[e].core];
     end
   end
 
@@ -226,7 +235,7 @@ module apy_dma_cmd
     cmd_out_notice_flit.data       = notice_data;
   end
 
-  assign cmd_out_notice_valid = |notice_request;
+  assign cmd_out_notice_valid = (notice_request != '0) && !abort_hit[notice_index];
 
   // Cores that may send a notice in the next cycle, so that issue keeps a
   // landing credit spare for it. Every entry with done_q set was finished the
@@ -244,6 +253,19 @@ module apy_dma_cmd
   end
 
   assign cmd_issue_notice_wait = notice_wait_q;
+
+  // A command's last burst is noted a cycle late, to keep the issue arbiter
+  // off the table. That only delays the finish, because the burst's slot is
+  // live by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_burst_q       <= 1'b0;
+      last_burst_entry_q <= '0;
+    end else begin
+      last_burst_q       <= issue_cmd_burst_valid && issue_cmd_burst_last;
+      last_burst_entry_q <= issue_cmd_burst_entry;
+    end
+  end
 
   // Entry control state
   for (genvar e = 0; e < CMD_ENTRIES; e++) begin : g_entry
@@ -287,10 +309,7 @@ module apy_dma_cmd
       end else begin
         if (free_now[e]) live_q[e] <= 1'b0;
         if (live_q[e] && abort_hit[e]) aborted_q[e] <= 1'b1;
-        if (issue_cmd_burst_valid && issue_cmd_burst_last &&
-            (issue_cmd_burst_entry == ENTRY_W'(e))) begin
-          issued_q[e] <= 1'b1;
-        end
+        if (last_burst_q && (last_burst_entry_q == ENTRY_W'(e))) issued_q[e] <= 1'b1;
 
         // Finished is final, so one registered cycle of lag is safe
         done_q[e] <= entry_finished[e] && !free_now[e];

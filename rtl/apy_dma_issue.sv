@@ -15,10 +15,7 @@ module apy_dma_issue
     // commands accepted from the core queues
     input  logic                             cmd_issue_load_valid,
     input  logic       [$clog2(2*CORES)-1:0] cmd_issue_load_requester,
-    // the tag stays in the command table
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dma_cmd_t                         cmd_issue_load_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [        ENTRY_W-1:0] cmd_issue_load_entry,
     output logic       [        2*CORES-1:0] issue_cmd_idle,
     output logic                             issue_cmd_burst_valid,
@@ -77,6 +74,16 @@ module apy_dma_issue
   logic       [     REQUESTERS-1:0][ BURST_LEN_W-1:0] split_len;
   logic       [     REQUESTERS-1:0]                   split_last;
 
+  // Registered command load
+  logic                                               load_valid_q;
+  logic       [     CORE_REQ_W-1:0]                   load_requester_q;
+  // the tag stays in the command table
+  /* verilator lint_off UNUSEDSIGNAL */
+  dma_cmd_t                                           load_cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [        ENTRY_W-1:0]                   load_entry_q;
+  logic       [CORE_REQUESTERS-1:0]                   load_pending;
+
   // Command attributes per core requester
   dma_op_e    [CORE_REQUESTERS-1:0]                   op_q;
   logic       [CORE_REQUESTERS-1:0]                   job_id_q;
@@ -95,6 +102,7 @@ module apy_dma_issue
   logic       [          ARB_W-1:0]                   issue_index;
   logic       [          CORES-1:0]                   pick_seed;
   logic                                               issue_fire;
+  logic                                               issue_blocked;
   logic                                               issue_ctl;
   logic       [          REQ_W-1:0]                   issue_requester;
   logic       [     CORE_REQ_W-1:0]                   issue_core_requester;
@@ -122,13 +130,31 @@ module apy_dma_issue
   logic       [          CORES-1:0]                   refund_q;
   logic       [    BURST_SLOTS-1:0][       CORES-1:0] slot_store_core_q;
 
-  // Command loads
+  // Command loads. An accepted command is registered before it loads its
+  // splitter, to keep the acceptance arbiter off the splitter's wide load. The
+  // requester counts as busy meanwhile, and an abort in that cycle cancels the
+  // load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_valid_q <= 1'b0;
+    else load_valid_q <= cmd_issue_load_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_issue_load_valid) begin
+      load_requester_q <= cmd_issue_load_requester;
+      load_cmd_q       <= cmd_issue_load_cmd;
+      load_entry_q     <= cmd_issue_load_entry;
+    end
+  end
+
   for (genvar r = 0; r < CORE_REQUESTERS; r++) begin : g_core_load
-    assign split_load[r] = cmd_issue_load_valid && (cmd_issue_load_requester == CORE_REQ_W'(r));
-    assign split_load_host_beat[r] = cmd_issue_load_cmd.host_addr[HOST_ADDR_W-1:BEAT_BYTES_W];
-    assign split_load_beats[r] = cmd_issue_load_cmd.beats;
-    assign split_load_local[r] = cmd_issue_load_cmd.local_addr;
-    assign split_load_key[r] = op_is_key(cmd_issue_load_cmd.op);
+    assign load_pending[r] = load_valid_q && (load_requester_q == CORE_REQ_W'(r));
+    assign split_load[r] = load_pending[r] && !(core_dma_abort_valid[r%CORES] &&
+        (load_cmd_q.job_id == core_dma_abort_job_id[r%CORES]));
+    assign split_load_host_beat[r] = load_cmd_q.host_addr[HOST_ADDR_W-1:BEAT_BYTES_W];
+    assign split_load_beats[r] = load_cmd_q.beats;
+    assign split_load_local[r] = load_cmd_q.local_addr;
+    assign split_load_key[r] = op_is_key(load_cmd_q.op);
 
     // Abort drops the splitter's remaining bursts
     assign split_drop[r] = split_busy[r] && core_dma_abort_valid[r%CORES] &&
@@ -141,15 +167,15 @@ module apy_dma_issue
         entry_q[r]  <= '0;
         ctx_q[r]    <= '0;
       end else if (split_load[r]) begin
-        op_q[r]     <= cmd_issue_load_cmd.op;
-        job_id_q[r] <= cmd_issue_load_cmd.job_id;
-        entry_q[r]  <= cmd_issue_load_entry;
-        ctx_q[r]    <= cmd_issue_load_cmd.ctx;
+        op_q[r]     <= load_cmd_q.op;
+        job_id_q[r] <= load_cmd_q.job_id;
+        entry_q[r]  <= load_entry_q;
+        ctx_q[r]    <= load_cmd_q.ctx;
       end
     end
   end
 
-  assign issue_cmd_idle = ~split_busy[CORE_REQUESTERS-1:0];
+  assign issue_cmd_idle = ~split_busy[CORE_REQUESTERS-1:0] & ~load_pending;
 
   // Control port, one command in the splitter at a time and none during reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,27 +263,31 @@ module apy_dma_issue
   // A current command that waits for a table entry does not hold back the
   // seed burst, because the seed command may be what holds the last entry.
   for (genvar c = 0; c < CORES; c++) begin : g_core_request
-    assign current_empty[c] = !split_busy[c] && !(core_dma_cmd_valid[c] && cmd_issue_entry_free);
+    assign current_empty[c] = !split_busy[c] && !load_pending[c] &&
+        !(core_dma_cmd_valid[c] && cmd_issue_entry_free);
     assign pick_seed[c] = !can_issue[c];
-    assign issue_request[c] = slot_free_any && !core_dma_abort_valid[c] &&
+    assign issue_request[c] = slot_free_any &&
         (can_issue[c] || (current_empty[c] && can_issue[CORES+c]));
   end
 
   assign issue_request[CORES] = slot_free_any && split_ready[CTL];
 
+  // No burst issues for a core in the cycle of its abort. The abort is applied
+  // after the choice, to keep it off the arbiter, and that cycle issues nothing.
   apy_rr_arb #(
       .N(CORES + 1)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (issue_request),
-      .advance    (1'b1),
+      .advance    (!issue_blocked),
       .grant      (issue_grant),
       .grant_index(issue_index)
   );
 
-  assign issue_fire = |issue_request;
-  assign issue_ctl  = issue_grant[CORES];
+  assign issue_blocked = (issue_grant[CORES-1:0] & core_dma_abort_valid) != '0;
+  assign issue_fire = (issue_request != '0) && !issue_blocked;
+  assign issue_ctl = issue_grant[CORES];
 
   always_comb begin
     issue_requester      = REQ_W'(CTL);

@@ -58,7 +58,10 @@ module apy_dma_out
   logic                          room_one;
   logic                          room_two;
   flit_hdr_t                     grant_hdr;
-  logic                          land_take;
+  logic      [        CORES-1:0] rd_core;
+  logic      [        CORES-1:0] wr_core;
+  logic      [        CORES-1:0] notice_core;
+  logic                          wr_spad_read;
 
   // Pipeline
   logic                          valid_s1;
@@ -117,19 +120,25 @@ module apy_dma_out
     else if (out_cmd_notice_grant) grant_hdr = cmd_out_notice_flit.hdr;
   end
 
-  // Scratchpad reads and notices take a landing credit when granted
-  assign land_take = (out_wr_grant && (wr_out_hdr.ftype == FLIT_SPAD_RD)) || out_cmd_notice_grant;
-
-  always_comb begin
-    out_issue_land_take = '0;
-    out_cmd_core_sent   = '0;
+  // Scratchpad reads and notices take a landing credit when granted. Each
+  // source's core is decoded beside the arbitration rather than from the
+  // granted header, to keep the decode off the credit counters.
+  function automatic logic [CORES-1:0] core_of(input node_t node);
+    core_of = '0;
     for (int c = 0; c < CORES; c++) begin
-      if (grant_hdr.dst.index == 4'(c)) begin
-        out_issue_land_take[c] = land_take;
-        out_cmd_core_sent[c]   = fire && (grant_hdr.dst.kind == NODE_CORE);
-      end
+      if ((node.kind == NODE_CORE) && (node.index == 4'(c))) core_of[c] = 1'b1;
     end
-  end
+  endfunction
+
+  assign rd_core = core_of(rd_out_hdr.dst);
+  assign wr_core = core_of(wr_out_hdr.dst);
+  assign notice_core = core_of(cmd_out_notice_flit.hdr.dst);
+  assign wr_spad_read = (wr_out_hdr.ftype == FLIT_SPAD_RD);
+
+  assign out_issue_land_take = ({CORES{out_wr_grant && wr_spad_read}} & wr_core) |
+      ({CORES{out_cmd_notice_grant}} & notice_core);
+  assign out_cmd_core_sent = ({CORES{out_rd_grant}} & rd_core) | ({CORES{out_wr_grant}} & wr_core) |
+      ({CORES{out_cmd_notice_grant}} & notice_core);
 
   // Pipeline, read data comes from the staging buffer two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin

@@ -91,14 +91,11 @@ module apy_dma_rd
   logic      [          BURST_SLOTS-1:0]                  error_q;
 
   // Drain
-  logic      [          BURST_SLOTS-1:0][BURST_LEN_W-1:0] avail;
+  logic      [          BURST_SLOTS-1:0][BURST_LEN_W-1:0] avail_q;
   logic      [          BURST_SLOTS-1:0]                  read_slot;
   logic      [          BURST_SLOTS-1:0]                  net_ready;
   logic      [          BURST_SLOTS-1:0]                  discard_ready;
-  // the arbiter's index is used, not its one-hot grant
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [          BURST_SLOTS-1:0]                  net_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [               SLOT_W-1:0]                  net_index;
   logic                                                   net_fire;
   logic                                                   net_key;
@@ -213,16 +210,16 @@ module apy_dma_rd
   assign rd_cmd_error_valid = r_valid_s1 && r_error_s1 && !issue_slot_info[r_id_s1].ctl;
   assign rd_cmd_error_entry = issue_slot_info[r_id_s1].entry;
 
-  // Beats ready to leave each slot
+  // Beats ready to leave each slot. The count of beats waiting is kept in a
+  // register of its own, to keep a subtraction off the drain arbiter.
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_ready
     logic key;
 
     assign key = (issue_slot_info[s].op == DMA_KEYLOAD) && !issue_slot_info[s].ctl;
-    assign avail[s] = arrived_q[s] - drained_q[s];
     assign read_slot[s] = issue_slot_live[s] && !issue_slot_info[s].write;
     assign net_ready[s] = read_slot[s] && !issue_slot_aborted[s] && !issue_slot_info[s].ctl &&
-        (key ? (avail[s] >= BURST_LEN_W'(2)) : (avail[s] != '0));
-    assign discard_ready[s] = read_slot[s] && issue_slot_aborted[s] && (avail[s] != '0) &&
+        (key ? (avail_q[s] >= BURST_LEN_W'(2)) : (avail_q[s] != '0));
+    assign discard_ready[s] = read_slot[s] && issue_slot_aborted[s] && (avail_q[s] != '0) &&
         !(pair_q && (pair_slot_q == SLOT_W'(s)));
   end
 
@@ -248,7 +245,7 @@ module apy_dma_rd
   assign rd_issue_ctl_room = (ctl_count <= CTL_COUNT_W'(CTL_ORDER_DEPTH - 2));
 
   assign ctl_read_fire = !pair_q && ctl_head_valid && read_slot[ctl_head] &&
-      (avail[ctl_head] != '0);
+      (avail_q[ctl_head] != '0);
   assign ctl_write_fire = ctl_head_valid && issue_slot_live[ctl_head] &&
       issue_slot_info[ctl_head].write && wr_rd_ctl_done[ctl_head];
   assign ctl_last = ctl_write_fire || (issue_slot_info[ctl_head].ctl_last &&
@@ -298,8 +295,12 @@ module apy_dma_rd
   assign rd_out_pair           = !pair_q && net_key;
   assign net_fire              = !pair_q && !ctl_read_fire && out_rd_grant;
 
-  assign rd_cmd_key_sent_valid = net_fire && net_key;
-  assign rd_cmd_key_sent_entry = issue_slot_info[net_index].entry;
+  // A key line is counted when its second flit goes, which is always the cycle
+  // after the first, to keep the output arbiter off the command table's
+  // counters. The slot stays live through that cycle, so the command cannot
+  // finish before the count is in.
+  assign rd_cmd_key_sent_valid = pair_q;
+  assign rd_cmd_key_sent_entry = pair_hdr_q.tag;
 
   // Beats of an aborted job are dropped, one a cycle
   always_comb begin
@@ -344,11 +345,12 @@ module apy_dma_rd
   // Per-slot counters and frees
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_slot
     logic take;
+    logic arrive;
 
     assign take = (pair_q && out_rd_grant && (pair_slot_q == SLOT_W'(s))) ||
-        (ctl_read_fire && (ctl_head == SLOT_W'(s))) ||
-        (net_fire && (net_index == SLOT_W'(s))) ||
+        (ctl_read_fire && (ctl_head == SLOT_W'(s))) || (net_fire && net_grant[s]) ||
         (discard_fire && (discard_index == SLOT_W'(s)));
+    assign arrive = r_valid_s1 && (r_id_s1 == SLOT_W'(s));
 
     assign rd_issue_free[s] = (take && (drained_q[s] + 1'b1 == issue_slot_info[s].len)) ||
         (ctl_write_fire && (ctl_head == SLOT_W'(s)));
@@ -366,17 +368,21 @@ module apy_dma_rd
       if (!rst_n) begin
         arrived_q[s] <= '0;
         drained_q[s] <= '0;
+        avail_q[s]   <= '0;
         error_q[s]   <= 1'b0;
       end else if (issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s))) begin
         arrived_q[s] <= '0;
         drained_q[s] <= '0;
+        avail_q[s]   <= '0;
         error_q[s]   <= 1'b0;
       end else begin
-        if (r_valid_s1 && (r_id_s1 == SLOT_W'(s))) begin
+        if (arrive) begin
           arrived_q[s] <= arrived_q[s] + 1'b1;
           if (r_error_s1) error_q[s] <= 1'b1;
         end
         if (take) drained_q[s] <= drained_q[s] + 1'b1;
+        if (arrive && !take) avail_q[s] <= avail_q[s] + 1'b1;
+        else if (take && !arrive) avail_q[s] <= avail_q[s] - 1'b1;
       end
     end
   end

@@ -20,18 +20,29 @@ module apy_dma_split
     output logic                    last_burst
 );
 
-  logic                    busy_q;
-  logic                    len_valid_q;
-  logic                    key_q;
-  logic [ HOST_BEAT_W-1:0] host_beat_q;
-  logic [BEAT_COUNT_W-1:0] beats_left_q;
-  logic [     LOCAL_W-1:0] local_q;
-  logic [ BURST_LEN_W-1:0] len_q;
+  localparam int unsigned PAGE_W = HOST_BEAT_W - PAGE_BEAT_W;
+  localparam int unsigned PIECES = 4;
+  localparam int unsigned PIECE_W = PAGE_W / PIECES;
 
-  logic [ PAGE_BEAT_W-1:0] page_offset;
-  logic [   PAGE_BEAT_W:0] page_room;
-  logic [ BURST_LEN_W-1:0] next_len;
-  logic [     LOCAL_W-1:0] local_step;
+  typedef logic [PIECES-1:0][PIECE_W-1:0] page_t;
+
+  logic                     busy_q;
+  logic                     len_valid_q;
+  logic                     key_q;
+  logic  [ HOST_BEAT_W-1:0] host_beat_q;
+  page_t                    page;
+  page_t                    page_next;
+  page_t                    piece_next_q;
+  logic  [      PIECES-1:0] piece_full_q;
+  logic  [BEAT_COUNT_W-1:0] beats_left_q;
+  logic  [     LOCAL_W-1:0] local_q;
+  logic  [ BURST_LEN_W-1:0] len_q;
+
+  logic  [ PAGE_BEAT_W-1:0] page_offset;
+  logic  [   PAGE_BEAT_W:0] page_room;
+  logic  [   PAGE_BEAT_W:0] offset_sum;
+  logic  [ BURST_LEN_W-1:0] next_len;
+  logic  [     LOCAL_W-1:0] local_step;
 
   // Next burst length: the smallest of what is left, the page room and 16
   assign page_offset = host_beat_q[PAGE_BEAT_W-1:0];
@@ -74,10 +85,39 @@ module apy_dma_split
     end
   end
 
-  // Host address, data path
+  // Host address, data path. A burst never crosses a page, so only the beat
+  // in the page is added to, and the page number steps by one when it wraps.
+  // The next page number is prepared in four pieces, each incremented alone a
+  // cycle ahead, and a piece takes its increment when every piece below it is
+  // all ones. That keeps a 52-bit carry chain out of the issue cycle. The
+  // pieces are never stale at an issue, because a new burst length takes a
+  // cycle after every change of address.
+  assign offset_sum = {1'b0, page_offset} + (PAGE_BEAT_W + 1)'(len_q);
+  assign page = host_beat_q[HOST_BEAT_W-1:PAGE_BEAT_W];
+
   always_ff @(posedge clk) begin
-    if (load_valid) host_beat_q <= load_host_beat;
-    else if (issue) host_beat_q <= host_beat_q + HOST_BEAT_W'(len_q);
+    for (int i = 0; i < PIECES; i++) begin
+      piece_next_q[i] <= page[i] + 1'b1;
+      piece_full_q[i] <= &page[i];
+    end
+  end
+
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < PIECES; i++) begin
+      page_next[i] = carry ? piece_next_q[i] : page[i];
+      carry = carry && piece_full_q[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      host_beat_q <= load_host_beat;
+    end else if (issue) begin
+      host_beat_q[PAGE_BEAT_W-1:0] <= offset_sum[PAGE_BEAT_W-1:0];
+      if (offset_sum[PAGE_BEAT_W]) host_beat_q[HOST_BEAT_W-1:PAGE_BEAT_W] <= page_next;
+    end
   end
 
   assign busy = busy_q;
