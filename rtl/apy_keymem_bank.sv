@@ -28,6 +28,7 @@ module apy_keymem_bank #(
   localparam int unsigned LINES = KEY_LINES_PER_BANK;
   localparam int unsigned INDEX_W = $clog2(LINES);
   localparam int unsigned BANK_BITS = $clog2(KEY_BANKS);
+  localparam int unsigned RX_COUNT_W = $clog2(BANK_RX_DEPTH + 1);
   localparam int unsigned RSP_DEPTH = 2;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned RSP_CREDIT_W = $clog2(NOC_IN_DEPTH + 1);
@@ -39,13 +40,15 @@ module apy_keymem_bank #(
 
   // Receive FIFO, bypassed when empty
   logic                                               rx_push_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // Ready and count are read by the bound checker only, credits keep the FIFO from overflowing
   logic                                               rx_push_ready;
   logic                                               rx_pop_valid;
   logic                                               rx_pop_ready;
   flit_t                                              rx_pop_flit;
   logic      [$clog2(BANK_RX_DEPTH+1)-1:0]            rx_count;
+  logic      [$clog2(BANK_RX_DEPTH+1)-1:0]            rx_count_next;
+  logic                                               rx_held_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only, response room keeps the queue from overflowing
   logic                                               rsp_push_ready;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -75,6 +78,9 @@ module apy_keymem_bank #(
   logic      [                 BEAT_W-1:0]            ram_high_read_data;
   logic                                               tag_write;
   logic      [                  CTX_W-1:0]            tag_value;
+  logic                                               tag_write_q;
+  logic      [                INDEX_W-1:0]            tag_index_q;
+  logic      [                  CTX_W-1:0]            tag_value_q;
 
   // Low half of a line write
   logic                                               low_valid_q;
@@ -90,6 +96,13 @@ module apy_keymem_bank #(
   logic                                               sweep_match;
   logic                                               sweep_grant;
   logic                                               sweep_step;
+  logic                                               sweep_start;
+  logic      [                INDEX_W-1:0]            sweep_next_line;
+  logic      [                  CTX_W-1:0]            next_line_tag;
+  logic      [                  CTX_W-1:0]            first_line_tag;
+  logic      [                  CTX_W-1:0]            sweep_tag;
+  logic      [                  CTX_W-1:0]            sweep_stored_next;
+  logic      [                  CTX_W-1:0]            sweep_stored_q;
 
   // Mask stage
   logic                                               valid_s1;
@@ -132,8 +145,22 @@ module apy_keymem_bank #(
       .count     (rx_count)
   );
 
-  assign head_valid = rx_pop_valid || noc_bank_req_valid;
-  assign head_flit = rx_pop_valid ? rx_pop_flit : noc_bank_req_flit;
+  // The header of the head flit is picked by a copy of the FIFO's occupancy, so that the wide
+  // select of the data bits stays off the tag path
+  assign rx_count_next = rx_count + RX_COUNT_W'(rx_push_valid && rx_push_ready) -
+      RX_COUNT_W'(rx_pop_valid && rx_pop_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_held_q <= 1'b0;
+    end else begin
+      rx_held_q <= (rx_count_next != '0);
+    end
+  end
+
+  assign head_valid = rx_held_q || noc_bank_req_valid;
+  assign head_flit.hdr = rx_held_q ? rx_pop_flit.hdr : noc_bank_req_flit.hdr;
+  assign head_flit.data = rx_pop_valid ? rx_pop_flit.data : noc_bank_req_flit.data;
   assign head_read = (head_flit.hdr.ftype == FLIT_KEY_RD);
   assign head_write_low = (head_flit.hdr.ftype == FLIT_KEY_WR) && !head_flit.hdr.last;
   assign head_write_high = (head_flit.hdr.ftype == FLIT_KEY_WR) && head_flit.hdr.last;
@@ -160,18 +187,21 @@ module apy_keymem_bank #(
   // a waiting sweep wins the next cycle, so it gets at least every other cycle under traffic.
   // A request that meets the sweep on one line is ordered by the access cycle. Ahead of the
   // sweep step it sees the old owner (a foreign write is dropped), and after it the line is free,
-  // so a read faults and a write of any context takes the line.
+  // so a read faults and a write of any context takes the line. A wanted access loses only to a
+  // waiting sweep, and access_take says so directly to keep the heavily loaded sweep_grant off
+  // the receive path.
   assign response_room = (32'(rsp_count) + 32'(valid_s1)) < RSP_DEPTH;
   assign access_wanted = head_valid && (head_read || head_write_high) && response_room &&
       !reset_sweep_q;
-  assign sweep_match = release_sweep_q && (tags_q[sweep_index_q] == key_bank_release_ctx);
+  assign sweep_match = release_sweep_q && (sweep_tag == key_bank_release_ctx);
   assign sweep_grant = reset_sweep_q || (sweep_match && (sweep_turn_q || !access_wanted));
-  assign access_take = access_wanted && !sweep_grant;
+  assign access_take = access_wanted && !(sweep_match && sweep_turn_q);
   assign sweep_step = reset_sweep_q || (release_sweep_q && (!sweep_match || sweep_grant));
 
   // Tag check. A write is kept only on a free or own line and when both of its flits carry one
   // address and context. Context 0 owns nothing, so it neither reads nor writes a line.
-  assign access_tag = tags_q[head_index];
+  assign access_tag = (tag_write_q && (tag_index_q == head_index)) ?
+      tag_value_q : tags_q[head_index];
   assign read_hit = (head_flit.hdr.ctx != '0) && (access_tag == head_flit.hdr.ctx);
   assign write_ok = (head_flit.hdr.ctx != '0) &&
       ((access_tag == '0) || (access_tag == head_flit.hdr.ctx)) &&
@@ -208,16 +238,31 @@ module apy_keymem_bank #(
       .read_data   (ram_high_read_data)
   );
 
-  // Tags
+  // Tags. A tag write lands one cycle after its access cycle, because the write decision comes
+  // too late to fan out to every tag flop. Reads in that cycle take the pending value instead.
   assign tag_write = sweep_grant || (access_take && head_write_high && write_ok);
   assign tag_value = sweep_grant ? '0 : head_flit.hdr.ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_q <= 1'b0;
+    end else begin
+      tag_write_q <= tag_write;
+    end
+  end
+
+  // Index and value load in every cycle and count only under tag_write_q
+  always_ff @(posedge clk) begin
+    tag_index_q <= ram_index;
+    tag_value_q <= tag_value;
+  end
 
   for (genvar l = 0; l < LINES; l++) begin : g_tag
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tags_q[l] <= '0;
-      end else if (tag_write && (ram_index == INDEX_W'(l))) begin
-        tags_q[l] <= tag_value;
+      end else if (tag_write_q && (tag_index_q == INDEX_W'(l))) begin
+        tags_q[l] <= tag_value_q;
       end
     end
   end
@@ -231,8 +276,10 @@ module apy_keymem_bank #(
     end
   end
 
+  // A low flit is always taken outside the reset sweep, and spelling out that condition keeps
+  // the access arbitration off the enables of the wide data register
   always_ff @(posedge clk) begin
-    if (head_take && head_write_low) begin
+    if (head_valid && !reset_sweep_q && head_write_low) begin
       low_addr_q <= head_flit.hdr.addr;
       low_ctx_q  <= head_flit.hdr.ctx;
       low_data_q <= head_flit.data;
@@ -253,11 +300,40 @@ module apy_keymem_bank #(
           reset_sweep_q   <= 1'b0;
           release_sweep_q <= 1'b0;
         end
-      end else if (key_bank_release_start && !reset_sweep_q && !release_sweep_q) begin
+      end else if (sweep_start) begin
         release_sweep_q <= 1'b1;
         sweep_index_q   <= '0;
       end
       sweep_turn_q <= sweep_match && !sweep_grant;
+    end
+  end
+
+  // Tag of the line under the sweep. A read of the whole tag array comes too late for the
+  // arbitration, so a register follows the stored tag of that line, loading the next line's
+  // a cycle ahead, and the pending tag write is applied as for an access. The step decision
+  // comes late, so it picks among finished candidates.
+  assign sweep_start = key_bank_release_start && !reset_sweep_q && !release_sweep_q;
+  assign sweep_next_line = sweep_index_q + 1'b1;
+  assign sweep_tag = (tag_write_q && (tag_index_q == sweep_index_q)) ? tag_value_q : sweep_stored_q;
+  assign next_line_tag = (tag_write_q && (tag_index_q == sweep_next_line)) ?
+      tag_value_q : tags_q[sweep_next_line];
+  assign first_line_tag = (tag_write_q && (tag_index_q == '0)) ? tag_value_q : tags_q[0];
+
+  always_comb begin
+    if (sweep_step) begin
+      sweep_stored_next = next_line_tag;
+    end else if (sweep_start) begin
+      sweep_stored_next = first_line_tag;
+    end else begin
+      sweep_stored_next = sweep_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_stored_q <= '0;
+    end else begin
+      sweep_stored_q <= sweep_stored_next;
     end
   end
 

@@ -105,6 +105,8 @@ module apy_keyport
   flit_t req_flit_q;
 
   // Response FIFO and reservation
+  logic [LINE_INDEX_W-1:0] rx_push_index;
+  logic [LINE_INDEX_W+$bits(flit_t)-1:0] rx_head_entry;
   flit_t rx_head;
   logic [FLIT_WORDS-1:0][WORD_W-1:0] head_words;
   logic rx_head_valid;
@@ -282,28 +284,32 @@ module apy_keyport
   assign core_noc_req_valid = req_valid_q;
   assign core_noc_req_flit  = req_flit_q;
 
-  // Response FIFO
+  // Response FIFO. The line index of a flit within the command is worked out as the flit
+  // arrives and queued beside it, which keeps the subtraction off the paths from the head. A
+  // command's responses all arrive and leave while its line is held.
   apy_fifo #(
-      .WIDTH($bits(flit_t)),
+      .WIDTH(LINE_INDEX_W + $bits(flit_t)),
       .DEPTH(CORE_INIT_RX_DEPTH)
   ) u_rx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(noc_core_rsp_valid),
       .push_ready(rx_push_ready),
-      .push_data (noc_core_rsp_flit),
+      .push_data ({rx_push_index, noc_core_rsp_flit}),
       .pop_valid (rx_head_valid),
       .pop_ready (rx_pop),
-      .pop_data  (rx_head),
+      .pop_data  (rx_head_entry),
       .count     (rx_count)
   );
 
+  assign rx_push_index = LINE_INDEX_W'(noc_core_rsp_flit.hdr.addr[KEY_LINE_W-1:0] - cmd_line_q);
+  assign rx_head = rx_head_entry[$bits(flit_t)-1:0];
   assign head_hdr = rx_head.hdr;
   assign head_words = rx_head.data;
   assign head_is_data = rx_head_valid && (head_hdr.ftype == FLIT_KEY_RD_DATA);
   assign head_is_ack = rx_head_valid && (head_hdr.ftype == FLIT_KEY_WR_ACK);
   assign head_is_other = rx_head_valid && !head_is_data && !head_is_ack;
-  assign head_index = LINE_INDEX_W'(head_hdr.addr[KEY_LINE_W-1:0] - cmd_line_q);
+  assign head_index = rx_head_entry[$bits(flit_t)+:LINE_INDEX_W];
 
   // Flit 0 of a line carries words 8i to 8i+3, flit 1 words 8i+4 to 8i+7
   always_comb begin
@@ -348,10 +354,12 @@ module apy_keyport
     end
   end
 
-  // A faulting line lands as zeros whatever the bank returned
+  // A faulting line lands as zeros whatever the bank returned. A free slot loads every cycle,
+  // because data_take comes too late to fan out to every data flop, and a word that is taken
+  // always finds its slot free.
   always_ff @(posedge clk) begin
     for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-      if (data_take && head_banks[b]) begin
+      if (!wr_valid_q[b]) begin
         wr_row_q[b]  <= {cmd_slot_q, head_index};
         wr_data_q[b] <= head_hdr.fault ? '0 : head_words[head_position[b]];
       end
