@@ -605,3 +605,11 @@ descriptor's public fields (N, L, q, program and addresses), its program, its
 key line numbers and the timing of other traffic, never on coefficient, seed
 or key values. Key faults change no timing. A job sees key data only through
 its own key instructions, which carry its own context.
+
+Inside the block, a flit at the head of a network input is passed by at most
+one packet of each other input of its plane. It therefore waits at most
+2 * (inputs - 1) cycles in which its output holds two credits, which is 16
+cycles on the request plane (the cores and the DMA) and 46 on the response
+plane (the key banks and the cores' target ports) at eight cores. Cycles in
+which the output holds fewer credits do not count, because they depend on how
+fast the receiver pops.

@@ -2,9 +2,9 @@
 // each output picks one input a cycle round-robin and holds a credit counter for its receiver.
 // An output stays locked for the second flit of a two-flit packet, which we start only when both
 // flits are at the input. An unloaded flit reaches the output register two cycles after it enters,
-// and a waiting head flit lets every other input start at most one packet first, so it waits at
-// most 2 * (INPUTS - 1) cycles in which its output has credit (16 on the request plane and 46 on
-// the response plane at eight cores).
+// and a waiting head flit lets every other input start at most one packet first. It therefore
+// waits at most 2 * (INPUTS - 1) cycles in which its output holds two credits (16 on the request
+// plane and 46 on the response plane at eight cores); cycles with fewer credits do not count.
 module apy_noc_plane #(
     parameter int unsigned INPUTS = 9,
     parameter int unsigned OUTPUTS = 24,
@@ -57,6 +57,7 @@ module apy_noc_plane #(
   logic  [OUTPUTS-1:0][      INPUTS-1:0] output_grant;
   logic  [OUTPUTS-1:0][     INDEX_W-1:0] output_grant_index;
   logic  [OUTPUTS-1:0][      INPUTS-1:0] output_select;
+  logic  [OUTPUTS-1:0][      INPUTS-1:0] output_take;
   logic  [OUTPUTS-1:0]                   output_fire;
   logic  [OUTPUTS-1:0]                   output_start_two;
   logic  [OUTPUTS-1:0]                   output_credit_ok;
@@ -96,7 +97,7 @@ module apy_noc_plane #(
     always_comb begin
       input_pop[i] = head_drop[i];
       for (int unsigned o = 0; o < OUTPUTS; o++) begin
-        if (output_fire[o] && output_select[o][i]) input_pop[i] = 1'b1;
+        if (output_take[o][i]) input_pop[i] = 1'b1;
       end
     end
 
@@ -131,6 +132,12 @@ module apy_noc_plane #(
 
     for (genvar i = 0; i < INPUTS; i++) begin : g_request
       assign output_request[o][i] = head_eligible[i] && (head_route[i] == ROUTE_W'(o));
+
+      // Input i moves a flit here this cycle. This is output_fire with input i selected, formed
+      // from the grant and the credit test of input i, so that the pop need not wait for the
+      // output's own fire decision.
+      assign output_take[o][i] = output_lock_q[o] ? (output_lock_index_q[o] == INDEX_W'(i)) :
+          (output_grant[o][i] && (head_two_start[i] ? (credits >= COUNT_W'(2)) : credit_available));
     end
 
     apy_rr_arb #(
