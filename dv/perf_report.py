@@ -2,6 +2,7 @@
 """Collect the measured figures from top-level test logs and compare constant-time traces."""
 
 import argparse
+import collections
 import pathlib
 import re
 import sys
@@ -21,6 +22,12 @@ PERF_FIELDS = {
                                 "span", "steals", "value"},
     "key_read_latency": {"reads", "pending", "min", "max", "unloaded", "cycles"},
     "cores_busy": {"cores", "jobs", "completions", "window", "busy", "value"},
+    "job": {"core", "tag", "n", "status", "promoted", "accept", "current", "seed_taken",
+            "seed_first", "seed_last", "seed_ready", "seeds_early", "first_transform",
+            "to_transform", "previous_write", "lane_gap", "seed_wait", "hazard_wait", "end"},
+    "transform": {"core", "tag", "op", "n", "first_read", "last_write"},
+    "load": {"core", "tag", "job_id", "slot", "beats", "first", "last", "rate", "port_before",
+             "port_through"},
 }
 
 TRANSFORMS = {"NTT", "INTT"}
@@ -133,6 +140,211 @@ FIGURES = [
 ]
 
 
+# Review cases. Each picks the passing runs of its own tests and returns rows
+# and lines of detail. A row's result is pass, miss or reported, the last for
+# a figure that has no target. Its name is the one the known-issue list uses.
+Row = collections.namedtuple("Row", "name description target measured result samples")
+
+
+def case_runs(runs, prefix, default_build=False):
+    picked = [run for run in runs if run["passed"] and run["test"].startswith(prefix)]
+    if default_build:
+        picked = [run for run in picked
+                  if run["cores"] == DEFAULT_CORES and run["lanes"] == DEFAULT_LANES]
+    return picked
+
+
+def lines_of(run, figure):
+    return [fields for kind, fields in run["lines"] if kind == figure]
+
+
+def optional(fields, key):
+    return None if fields[key] == "none" else number(fields, key)
+
+
+def test_names(picked):
+    return ", ".join(sorted({run["test"] for run in picked}))
+
+
+def count(amount, noun):
+    return f"{amount} {noun}" + ("" if amount == 1 else "s")
+
+
+def no_sample(name, description, target, prefix):
+    return Row(name, description, target, "no sample", "miss", f"0 in {prefix}*")
+
+
+def promoted_jobs(picked):
+    """Jobs that completed OK after waiting in the pending slot."""
+    return [(run, fields) for run in picked for fields in lines_of(run, "job")
+            if fields["promoted"] == "1" and number(fields, "status") == 0]
+
+
+def job_detail(run, fields):
+    return (f"  {run['test']:24s} {run['simulator']:10s} core {fields['core']} job {fields['tag']} "
+            f"N {fields['n']}: current {fields['current']}, seeds in {fields['seed_ready']}, "
+            f"first transform read {fields['first_transform']}, seed wait {fields['seed_wait']}")
+
+
+def case8(runs):
+    """Design review 8: a promoted job's wait for its seeds, and its start."""
+    wait = ("review8_seed_wait",
+            "seed wait of a job promoted behind a loading job, new modulus (design review 8)",
+            "0 cycles")
+    start = ("review8_start", "  its cycles from becoming current to its first transform read",
+             "reported")
+    picked = case_runs(runs, "dr8_")
+    jobs = promoted_jobs(picked)
+    if not jobs:
+        return [no_sample(*wait, "dr8_"), no_sample(*start, "dr8_")], []
+    waits = [number(fields, "seed_wait") for _, fields in jobs]
+    early = sum(fields["seeds_early"] == "1" for _, fields in jobs)
+    starts = [optional(fields, "to_transform") for _, fields in jobs]
+    samples = f"{count(len(jobs), 'job')} in {test_names(picked)}"
+    rows = [Row(*wait, f"{max(waits)} cycles, seeds in before promotion for {early} of "
+                f"{len(jobs)}", "pass" if max(waits) == 0 else "miss", samples)]
+    if None in starts:
+        rows.append(Row(*start, "a job without a transform", "miss", samples))
+    else:
+        rows.append(Row(*start, f"{min(starts)} to {max(starts)} cycles", "reported", samples))
+    details = ["Design review 8, jobs promoted from pending:"] + [job_detail(*job) for job in jobs]
+    return rows, details
+
+
+def case9(runs):
+    """Design review 9: cores busy and seed waits with a new modulus for every job."""
+    busy_row = ("review9_busy", "cores busy, N = 4,096, new modulus per job (design review 9)",
+                "reported")
+    promoted_row = ("review9_seed_wait", "  seed wait of its jobs promoted from pending",
+                    "0 cycles")
+    started_row = ("review9_seed_wait_idle", "  seed wait of its jobs started on an idle core",
+                   "reported")
+    picked = case_runs(runs, "dr9_", default_build=True)
+    busy = [number(fields, "value") for run in picked for fields in lines_of(run, "cores_busy")]
+    jobs = [(run, fields) for run in picked for fields in lines_of(run, "job")
+            if number(fields, "status") == 0]
+    promoted = [number(fields, "seed_wait") for _, fields in jobs if fields["promoted"] == "1"]
+    started = [number(fields, "seed_wait") for _, fields in jobs if fields["promoted"] == "0"]
+    if not busy or not promoted or not started:
+        return [no_sample(*busy_row, "dr9_"), no_sample(*promoted_row, "dr9_"),
+                no_sample(*started_row, "dr9_")], []
+    samples = f"{count(len(jobs), 'job')} in {test_names(picked)}"
+    waited = [wait for wait in started if wait > 0]
+    rows = [
+        Row(*busy_row, f"{min(busy):.1f} %", "reported",
+            f"{count(len(busy), 'window')} in {test_names(picked)}"),
+        Row(*promoted_row, f"{sum(promoted)} cycles over {count(len(promoted), 'job')}",
+            "pass" if sum(promoted) == 0 else "miss", samples),
+        Row(*started_row, f"{sum(waited)} cycles, {len(waited)} of {len(started)} jobs waited",
+            "reported", samples),
+    ]
+    details = ["Design review 9, every job:"] + [job_detail(*job) for job in jobs]
+    return rows, details
+
+
+def port_rate(loads):
+    """Read beats of the manager port per cycle over the span of a group of loads."""
+    first = min(number(fields, "first") for fields in loads)
+    last = max(number(fields, "last") for fields in loads)
+    beats = (max(number(fields, "port_through") for fields in loads)
+             - min(number(fields, "port_before") for fields in loads))
+    return beats / (last - first + 1)
+
+
+def case10(runs):
+    """Design review 10: loads while one core transforms, and the same loads alone.
+
+    A load runs during a transform when its span overlaps any transform's span,
+    and alone when it starts after the last transform of its run has ended.
+    The transforming core's own loads during its transform are kept apart.
+    """
+    port_row = ("review10_port",
+                "host port read rate, one core transforming, all cores loading (design review 10)",
+                "reported beside the same loads alone")
+    other_row = ("review10_other", "  lowest load rate of another core during the transform",
+                 "above 1/17 beat a cycle")
+    own_row = ("review10_own", "  load rate into s1 of the transforming core", "reported")
+    picked = case_runs(runs, "dr10_", default_build=True)
+    during_other, during_own, alone = [], [], []
+    details = ["Design review 10, loads (beats per cycle from first to last beat):"]
+    for run in picked:
+        spans = [(number(fields, "first_read"), number(fields, "last_write"), fields["tag"])
+                 for fields in lines_of(run, "transform")]
+        if not spans:
+            continue
+        end = max(last for _, last, _ in spans)
+        for fields in lines_of(run, "load"):
+            first, last = number(fields, "first"), number(fields, "last")
+            tags = {tag for start, stop, tag in spans if first <= stop and last >= start}
+            if fields["tag"] in tags:
+                group, phase = during_own, "transforming core"
+            elif tags:
+                group, phase = during_other, "during transform"
+            elif first > end:
+                group, phase = alone, "alone"
+            else:
+                continue
+            group.append(fields)
+            details.append(f"  {run['test']:24s} {run['simulator']:10s} {phase:18s} core "
+                           f"{fields['core']} slot {fields['slot']} {fields['beats']:>4s} beats "
+                           f"{fields['first']} to {fields['last']}: {fields['rate']}")
+    if not during_other or not during_own or not alone:
+        return [no_sample(*port_row, "dr10_"), no_sample(*other_row, "dr10_"),
+                no_sample(*own_row, "dr10_")], []
+    samples = test_names(picked)
+    during_rate = port_rate(during_other + during_own)
+    alone_rate = port_rate(alone)
+    lowest = min(number(fields, "rate") for fields in during_other)
+    lowest_alone = min(number(fields, "rate") for fields in alone)
+    own = min(number(fields, "rate") for fields in during_own)
+    own_alone = [number(fields, "rate") for fields in alone
+                 if any(fields["beats"] == load["beats"] and fields["slot"] == load["slot"]
+                        for load in during_own)]
+    own_measured = f"{own:.3f} beats/cycle"
+    if own_alone:
+        own_measured += f" (alone {min(own_alone):.3f})"
+    rows = [
+        Row(*port_row, f"{during_rate:.3f} beats/cycle, {100 * during_rate / alone_rate:.0f} % "
+            f"of {alone_rate:.3f}", "reported",
+            f"{count(len(during_other) + len(during_own), 'load')} and {len(alone)} alone "
+            f"in {samples}"),
+        Row(*other_row, f"{lowest:.3f} beats/cycle (alone {lowest_alone:.3f})",
+            "pass" if lowest > 1 / 17 else "miss",
+            f"{count(len(during_other), 'load')} in {samples}"),
+        Row(*own_row, own_measured, "reported", f"{count(len(during_own), 'load')} in {samples}"),
+    ]
+    details.append(f"  port rate during the transform {during_rate:.3f}, alone {alone_rate:.3f} "
+                   "beats/cycle")
+    return rows, details
+
+
+def case_sr6(runs):
+    """Second review 6: lane idle cycles after a short job that are due to seeds."""
+    row = ("review2_6_seed_idle",
+           "lane idle cycles due to seeds, N = 64 job then N = 4,096 (second review 6)",
+           "0 cycles")
+    picked = case_runs(runs, "sr6_")
+    jobs = [(run, fields) for run, fields in promoted_jobs(picked)
+            if optional(fields, "lane_gap") is not None]
+    if not jobs:
+        return [no_sample(*row, "sr6_")], []
+    worst = max(jobs, key=lambda job: number(job[1], "seed_wait"))[1]
+    waited = number(worst, "seed_wait")
+    drain = number(worst, "current") - number(worst, "previous_write") - 1
+    measured = (f"{waited} of {worst['lane_gap']} idle cycles ({worst['hazard_wait']} waiting "
+                f"for its own HLOAD, {drain} before it became current)")
+    rows = [Row(*row, measured, "pass" if waited == 0 else "miss",
+                f"{count(len(jobs), 'job')} in {test_names(picked)}")]
+    details = ["Second review 6, the job after the short one:"]
+    for run, fields in jobs:
+        details.append(job_detail(run, fields) + f", lane gap {fields['lane_gap']}, "
+                       f"hazard wait {fields['hazard_wait']}")
+    return rows, details
+
+
+REVIEW_CASES = [case8, case9, case10, case_sr6]
+
+
 def compare_traces(path_a, path_b):
     """Return (passed, text) for two handshake traces, which must match line by line."""
     traces = []
@@ -187,9 +399,11 @@ def main():
     details = []
     failures = 0
 
-    def add_row(name, description, target, measured, passed, samples):
+    def add_row(name, description, target, measured, passed, samples, reported=False):
         nonlocal failures
-        if passed:
+        if reported:
+            result = "reported"
+        elif passed:
             result = "pass"
         elif name in known:
             result = "miss (known issue)"
@@ -231,6 +445,12 @@ def main():
                 for (test, simulator), (weight, values) in sorted(groups.items()):
                     details.append(f"  {test:24s} {simulator:10s} {weight:5d} samples, "
                                    f"{min(values)} to {max(values)}")
+            for case in REVIEW_CASES:
+                case_rows, case_details = case(runs)
+                for row in case_rows:
+                    add_row(row.name, row.description, row.target, row.measured,
+                            row.result == "pass", row.samples, reported=row.result == "reported")
+                details += case_details
 
         if args.trace_a:
             passed, text = compare_traces(pathlib.Path(args.trace_a), pathlib.Path(args.trace_b))

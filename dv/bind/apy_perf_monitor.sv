@@ -1,6 +1,6 @@
 // Performance monitors, each printing PERF lines of key=value fields
 
-// The three monitors and their binds are kept together in this one file
+// The monitors and their binds are kept together in this one file
 // verilator lint_off DECLFILENAME
 
 // Butterfly utilization of one core's compute pipeline. A command's span runs
@@ -438,6 +438,351 @@ module apy_perf_busy_monitor #(
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
+// Start-up of every job on one core. A job becomes current in the cycle after
+// the handshake that dispatches or promotes it. Its line, printed as it
+// completes, gives the cycles from then to its first transform's first
+// scratchpad read and when its seeds arrived. It also counts the cycles in
+// which a compute instruction at issue waited only for the seeds, and those
+// before that first read in which one waited for a hazard on its slots, such
+// as the job's own loads. Each transform gets a line with its first read and
+// last write.
+// All cycle numbers count from the same reset as the other monitors.
+// Only a few fields of the job, command and flow structs are read
+// verilator lint_off UNUSEDSIGNAL
+module apy_perf_job_monitor #(
+    parameter int unsigned CORE_ID = 0
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    // dispatcher
+    input logic                           job_valid,
+    input logic                           job_ready,
+    input apy_pkg::job_t                  job,
+    input logic                           end_valid,
+    input logic                           end_ready,
+    input apy_pkg::job_end_t              job_end,
+    input apy_pkg::core_state_t           state,
+    // seed fetch
+    input logic                           seed_cmd_valid,
+    input logic                           seed_cmd_ready,
+    input apy_pkg::dma_cmd_t              seed_cmd,
+    input logic                           seed_beat_valid,
+    input logic                     [4:0] seed_beat_addr,
+    input logic                     [1:0] seed_ok,
+    // issue stage of the sequencer
+    input logic                           issue_valid,
+    input apy_seq_pkg::decoded_t          issue_instr,
+    input logic                           issue_enable,
+    input logic                           issue_illegal,
+    input logic                           issue_hazard,
+    input apy_seq_pkg::entry_mask_t       issue_entries,
+    input logic                           issue_cmd_busy,
+    input logic                           issue_seed_ready,
+    // compute pipeline
+    input logic                     [1:0] stream_start,
+    input logic                     [1:0] stream_finish,
+    input apy_pkg::exec_cmd_t             start_cmd,
+    input logic                           access_valid,
+    input apy_exec_pkg::flow_t            access_flow,
+    input logic                           write_valid,
+    input apy_exec_pkg::flow_t            write_flow
+);
+
+  import apy_pkg::*;
+  import apy_seq_pkg::*;
+
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned STREAMS = 2;
+  localparam longint NONE = -1;
+
+  typedef struct {
+    bit          valid;
+    bit          promoted;
+    logic [31:0] tag;
+    int unsigned points;
+    longint      accept;
+    longint      current;
+    longint      seed_taken;
+    longint      seed_first;
+    longint      seed_last;
+    longint      seed_ready;
+    longint      previous_write;
+    longint      first_transform;
+    longint      seed_wait;
+    longint      hazard_wait;
+  } job_record_t;
+
+  longint      cycle;
+  longint      last_write;
+  job_record_t jobs            [   JOBS];
+
+  // Per stream
+  bit          stream_active   [STREAMS];
+  bit          stream_transform[STREAMS];
+  bit          stream_read     [STREAMS];
+  int unsigned stream_job      [STREAMS];
+  opcode_e     stream_op       [STREAMS];
+  longint      stream_first    [STREAMS];
+  longint      stream_last     [STREAMS];
+
+  function automatic string show(input longint value);
+    return (value == NONE) ? "none" : $sformatf("%0d", value);
+  endfunction
+
+  // Each literal is returned on its own, because a conditional between two
+  // literals is padded to the longer one in Verilator
+  function automatic string transform_name(input opcode_e op);
+    if (op == OP_INTT) return "INTT";
+    return "NTT";
+  endfunction
+
+  function automatic string since(input longint later, input longint earlier);
+    return (later == NONE || earlier == NONE) ? "none" : $sformatf("%0d", later - earlier);
+  endfunction
+
+  function automatic void report(input int unsigned id, input logic [7:0] status);
+    job_record_t record;
+    bit seeds_early;
+    string lane_gap;
+    record = jobs[id];
+    seeds_early = (record.seed_ready != NONE) && (record.seed_ready <= record.current);
+    lane_gap = (record.previous_write == NONE) ? "none" :
+        since(record.first_transform, record.previous_write + 1);
+    $display(
+        "PERF job core=%0d tag=0x%08x n=%0d status=%0d promoted=%0d accept=%0d current=%0d seed_taken=%s seed_first=%s seed_last=%s seed_ready=%s seeds_early=%0d first_transform=%s to_transform=%s previous_write=%s lane_gap=%s seed_wait=%0d hazard_wait=%0d end=%0d",
+        CORE_ID, record.tag, record.points, status, record.promoted, record.accept, record.current,
+        show(record.seed_taken), show(record.seed_first), show(record.seed_last), show(
+        record.seed_ready), seeds_early, show(record.first_transform), since(
+        record.first_transform, record.current), show(record.previous_write), lane_gap,
+        record.seed_wait, record.hazard_wait, cycle);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < JOBS; j++) jobs[j].valid = 1'b0;
+      for (int k = 0; k < STREAMS; k++) begin
+        stream_active[k] = 1'b0;
+        stream_read[k]   = 1'b0;
+      end
+      last_write = NONE;
+    end else begin
+      bit accept;
+      bit end_fire;
+      bit accept_current;
+      bit become;
+      int unsigned current_id;
+      int unsigned new_id;
+
+      cycle++;
+      accept = job_valid && job_ready;
+      end_fire = end_valid && end_ready;
+      accept_current = accept && (!state.current_valid || end_fire);
+      become = accept_current || (end_fire && state.pending_valid);
+      current_id = int'(state.current_job_id);
+      new_id = accept_current ? int'(job.job_id) : int'(state.pending_job_id);
+
+      // Completion of the current job
+      if (end_fire && jobs[current_id].valid) begin
+        report(current_id, job_end.status);
+        jobs[current_id].valid = 1'b0;
+      end
+
+      // Seeds usable, judged before an accept in this cycle resets the flag
+      for (int j = 0; j < JOBS; j++) begin
+        if (jobs[j].valid && (jobs[j].seed_ready == NONE) && seed_ok[j]) jobs[j].seed_ready = cycle;
+      end
+
+      // Dispatch
+      if (accept) begin
+        job_record_t record;
+        record.valid           = 1'b1;
+        record.promoted        = 1'b0;
+        record.tag             = job.job_tag;
+        record.points          = 1 << job.log2n;
+        record.accept          = cycle;
+        record.current         = NONE;
+        record.seed_taken      = NONE;
+        record.seed_first      = NONE;
+        record.seed_last       = NONE;
+        record.seed_ready      = NONE;
+        record.previous_write  = NONE;
+        record.first_transform = NONE;
+        record.seed_wait       = 0;
+        record.hazard_wait     = 0;
+        jobs[job.job_id]       = record;
+      end
+
+      // Seed command and beats
+      if (seed_cmd_valid && seed_cmd_ready && jobs[seed_cmd.job_id].valid &&
+          (jobs[seed_cmd.job_id].seed_taken == NONE)) begin
+        jobs[seed_cmd.job_id].seed_taken = cycle;
+      end
+      if (seed_beat_valid && jobs[seed_beat_addr[4]].valid) begin
+        if (jobs[seed_beat_addr[4]].seed_first == NONE) jobs[seed_beat_addr[4]].seed_first = cycle;
+        jobs[seed_beat_addr[4]].seed_last = cycle;
+      end
+
+      // Issue stalls of the current job's compute instructions
+      if (state.current_valid && jobs[current_id].valid && !end_fire && issue_valid &&
+          issue_enable && !issue_illegal && (issue_instr.unit == UNIT_COMPUTE)) begin
+        if (issue_hazard) begin
+          if (jobs[current_id].first_transform == NONE) jobs[current_id].hazard_wait++;
+        end else if (!issue_seed_ready && !issue_cmd_busy &&
+                     !(issue_entries[ENTRY_COMPUTE0] && issue_entries[ENTRY_COMPUTE1])) begin
+          jobs[current_id].seed_wait++;
+        end
+      end
+
+      // Promotion or direct start
+      if (become && jobs[new_id].valid) begin
+        jobs[new_id].current        = cycle + 1;
+        jobs[new_id].promoted       = !accept_current;
+        jobs[new_id].previous_write = last_write;
+      end
+
+      // Compute streams
+      for (int k = 0; k < STREAMS; k++) begin
+        if (stream_start[k]) begin
+          stream_active[k]    = 1'b1;
+          stream_read[k]      = 1'b0;
+          stream_job[k]       = current_id;
+          stream_op[k]        = start_cmd.op;
+          stream_transform[k] = (start_cmd.op == OP_NTT) || (start_cmd.op == OP_INTT);
+          stream_first[k]     = NONE;
+          stream_last[k]      = NONE;
+        end
+      end
+      if (access_valid && access_flow.read && stream_active[access_flow.stream] &&
+          !stream_read[access_flow.stream]) begin
+        int k;
+        int unsigned id;
+        k = int'(access_flow.stream);
+        id = stream_job[k];
+        stream_read[k] = 1'b1;
+        stream_first[k] = cycle;
+        if (stream_transform[k] && jobs[id].valid && (jobs[id].first_transform == NONE)) begin
+          jobs[id].first_transform = cycle;
+        end
+      end
+      if (write_valid && write_flow.write) begin
+        last_write = cycle;
+        stream_last[write_flow.stream] = cycle;
+      end
+      for (int k = 0; k < STREAMS; k++) begin
+        if (stream_finish[k] && stream_active[k]) begin
+          if (stream_transform[k]) begin
+            $display("PERF transform core=%0d tag=0x%08x op=%s n=%0d first_read=%s last_write=%s",
+                     CORE_ID, jobs[stream_job[k]].tag, transform_name(stream_op[k]),
+                     jobs[stream_job[k]].points, show(stream_first[k]), show(stream_last[k]));
+          end
+          stream_active[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+// Host loads as seen at every core's target port. A load is the N/8 scratchpad
+// beats of one HLOAD, found by core, job_id and slot, because the data flits
+// carry the DMA's own entry number rather than the core's tag. Its line gives
+// its rate from first to last beat and the manager port's read beats counted
+// before its first beat and through its last, so that the rate of the whole
+// port can be taken over any group of loads.
+// Flit data and most job fields are never read
+// verilator lint_off UNUSEDSIGNAL
+module apy_perf_load_monitor #(
+    parameter int unsigned CORES = 8
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic           [                   CORES-1:0] job_valid,
+    input logic           [                   CORES-1:0] job_ready,
+    input apy_pkg::job_t                                 job,
+    input apy_pkg::flit_t [apy_pkg::KEY_BANKS+CORES-1:0] tgt_req_flit,
+    input logic           [apy_pkg::KEY_BANKS+CORES-1:0] tgt_req_valid,
+    input logic                                          read_valid,
+    input logic                                          read_ready
+);
+
+  import apy_pkg::*;
+
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned SLOT_CODES = 4;
+
+  typedef struct {
+    bit              open;
+    longint unsigned beats;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned port_before;
+    longint unsigned port_through;
+  } load_t;
+
+  longint unsigned        cycle;
+  longint unsigned        port_beats;
+  logic            [31:0] job_tag    [CORES][JOBS];
+  longint unsigned        job_beats  [CORES][JOBS];
+  load_t                  loads      [CORES][JOBS] [SLOT_CODES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int j = 0; j < JOBS; j++) begin
+          job_beats[c][j] = 0;
+          for (int s = 0; s < SLOT_CODES; s++) loads[c][j][s].open = 1'b0;
+        end
+      end
+    end else begin
+      longint unsigned port_earlier;
+      cycle++;
+      port_earlier = port_beats;
+      if (read_valid && read_ready) port_beats++;
+
+      // A job's loads start afresh when it is dispatched
+      for (int c = 0; c < CORES; c++) begin
+        if (job_valid[c] && job_ready[c]) begin
+          job_tag[c][job.job_id]   = job.job_tag;
+          job_beats[c][job.job_id] = 64'd1 << (job.log2n - 3);
+          for (int s = 0; s < SLOT_CODES; s++) loads[c][job.job_id][s].open = 1'b0;
+        end
+      end
+
+      for (int c = 0; c < CORES; c++) begin
+        if (tgt_req_valid[KEY_BANKS+c] && (tgt_req_flit[KEY_BANKS+c].hdr.ftype == FLIT_SPAD_WR))
+        begin
+          int j;
+          int s;
+          j = int'(tgt_req_flit[KEY_BANKS+c].hdr.job_id);
+          s = int'(tgt_req_flit[KEY_BANKS+c].hdr.addr[10:9]);
+          if (!loads[c][j][s].open) begin
+            loads[c][j][s].open        = 1'b1;
+            loads[c][j][s].beats       = 0;
+            loads[c][j][s].first       = cycle;
+            loads[c][j][s].port_before = port_earlier;
+          end
+          loads[c][j][s].beats++;
+          loads[c][j][s].last         = cycle;
+          loads[c][j][s].port_through = port_beats;
+          if (loads[c][j][s].beats == job_beats[c][j]) begin
+            load_t load;
+            load = loads[c][j][s];
+            $display(
+                "PERF load core=%0d tag=0x%08x job_id=%0d slot=%0d beats=%0d first=%0d last=%0d rate=%0.4f port_before=%0d port_through=%0d",
+                c, job_tag[c][j], j, s, load.beats, load.first, load.last,
+                real'(load.beats) / real'(load.last - load.first + 1), load.port_before,
+                load.port_through);
+            loads[c][j][s].open = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
 bind apy_exec apy_perf_exec_monitor #(
     .LANES(LANES)
 ) u_perf_exec (
@@ -481,4 +826,53 @@ bind apy_top apy_perf_busy_monitor #(
     .core_disp_state    (core_disp_state),
     .core_disp_end_valid(core_disp_end_valid),
     .disp_core_end_ready(disp_core_end_ready)
+);
+
+bind apy_core apy_perf_job_monitor #(
+    .CORE_ID(CORE_ID)
+) u_perf_job (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_valid       (disp_core_job_valid),
+    .job_ready       (core_disp_job_ready),
+    .job             (disp_core_job),
+    .end_valid       (core_disp_end_valid),
+    .end_ready       (disp_core_end_ready),
+    .job_end         (core_disp_end),
+    .state           (core_disp_state),
+    .seed_cmd_valid  (core_dma_seed_valid),
+    .seed_cmd_ready  (dma_core_seed_ready),
+    .seed_cmd        (core_dma_seed),
+    .seed_beat_valid (mover_twid_seed_valid),
+    .seed_beat_addr  (mover_twid_seed_addr),
+    .seed_ok         (u_seq.seed_ok_q),
+    .issue_valid     (u_seq.u_issue.s2_valid_q),
+    .issue_instr     (u_seq.u_issue.s2_q),
+    .issue_enable    (u_seq.u_issue.issue_enable),
+    .issue_illegal   (u_seq.u_issue.illegal),
+    .issue_hazard    (u_seq.u_issue.hazard),
+    .issue_entries   (u_seq.u_issue.entry_valid),
+    .issue_cmd_busy  (u_seq.u_issue.seq_exec_cmd_valid_q),
+    .issue_seed_ready(u_seq.u_issue.seed_ready),
+    .stream_start    (u_exec.stream_start),
+    .stream_finish   (u_exec.stream_finish),
+    .start_cmd       (seq_exec_cmd),
+    .access_valid    (u_exec.flow_valid_q[u_exec.STAGE_ACCESS]),
+    .access_flow     (u_exec.flow_q[u_exec.STAGE_ACCESS]),
+    .write_valid     (u_exec.flow_valid_q[u_exec.STAGE_WRITE]),
+    .write_flow      (u_exec.flow_q[u_exec.STAGE_WRITE])
+);
+
+bind apy_top apy_perf_load_monitor #(
+    .CORES(CORES)
+) u_perf_load (
+    .clk          (clk),
+    .rst_n        (rst_n_sync),
+    .job_valid    (disp_core_job_valid),
+    .job_ready    (core_disp_job_ready),
+    .job          (disp_core_job),
+    .tgt_req_flit (noc_tgt_req_flit),
+    .tgt_req_valid(noc_tgt_req_valid),
+    .read_valid   (m_axi_rvalid),
+    .read_ready   (m_axi_rready)
 );
