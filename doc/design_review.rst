@@ -70,21 +70,22 @@ First review
      - high
      - A separate lower-priority queue per core carries the pending job's
        seed fetch.
-     - results of back-to-back jobs in ``alt_moduli`` and
-       ``sr6_small_then_large``; the start of the second job's first transform
-       is not yet measured
+     - ``dr8_back_to_back``: promoted jobs on new moduli waited 0 cycles for
+       their seeds (``make test``)
    * - A full twiddle table per modulus needs more read bandwidth than the
        host port has with eight cores.
      - high
      - Only two seed tables (16 beats) are read per job.
-     - ``dr9_new_modulus`` (results; cores busy is not reported for it)
+     - ``dr9_new_modulus``: 96.6% of cores busy, no promoted job waited for
+       seeds (``make test``)
    * - A scratchpad writer blocked by the lanes stalls the AXI read channel.
      - medium
      - A read burst issues only when its destination has reserved room for
        all its beats in the core's landing buffer, and the mover writes each
        word as its bank frees, taking an issue cycle after 16 cycles.
-     - not yet written (loads during a transform while other cores load, with
-       their load rate measured)
+     - ``dr10_load_during_ntt``: during the transform the port reads 0.825
+       beats a cycle against 0.848 for the same loads alone, and no core's
+       load falls below 0.109 beats a cycle (``make test``)
 
 Second review
 -------------
@@ -130,4 +131,5 @@ Second review
      - high
      - Twiddles are computed just ahead of the lanes from double-buffered
        seed tables, with one multiplier per lane.
-     - ``sr6_small_then_large`` (results; the idle time is not yet measured)
+     - ``sr6_small_then_large``: none of the lanes' 1,029 idle cycles between
+       the jobs is spent waiting for seeds (``make test``)

@@ -83,43 +83,49 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | the same at LANES = 2 (one core) | reported beside | 80.8% | `make test` (`interleave_pairs_l2`) |
 | the same two figures at LANES = 8 (one core) | reported beside | 69.4% for a forward NTT at N = 1,024 beside a load that steals 30 cycles (81.4% for an INTT alone); 36.9% for two NTTs at N = 64 whose second starts 17 cycles late | `make test` (`lanes8_mixed`, `interleave_pairs_l8`) |
 | cores busy, 64 jobs across the rings, keys resident | at least 90% | 95.7% | `make test` (`multicore_c8`) |
+| seed wait of a job promoted behind a loading job on another modulus (design-review case 8) | none | 0 cycles for 4 of 4 jobs | `make test` (`dr8_back_to_back`) |
+| cores busy, N = 4,096 with a new modulus per job (design-review case 9) | reported | 96.6%; promoted jobs waited 0 cycles for seeds | `make test` (`dr9_new_modulus`) |
+| host port read rate with one core transforming and every core loading (design-review case 10) | reported beside the same loads alone | 0.825 against 0.848 beats a cycle; lowest core 0.109 beats a cycle, above the review's failure level of 1/17 | `make test` (`dr10_load_during_ntt`) |
+| lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,029 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
 | lines and branches of the RTL covered (builds of one and two cores), test-plan cover points | at least 90% each, every cover point | 99.4% of lines, 97.7% of branches, 31 of 31 cover points, measured on a development tree that also held the unlanded timing edits; CI prints the figure of the landed RTL | `make coverage` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
-The first synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gave 2,354,086 cells (519,303 registers) and misses the clock:
+Synthesis of the default build at 400 MHz at the ASAP7 slow corner
+(`make synth`) gives 2,401,398 cells (529,953 registers). After two rounds
+of pipelining, ten units meet the clock and three miss it; the estimate of the
+whole with layout wires misses by 235 ps:
 
 | unit | cells | worst slack (ps) |
 |---|---|---|
-| lane | 329,376 | -445 |
-| compute pipeline | 234,320 | +860 |
-| sequencer | 89,752 | -352 |
-| scratchpad | 30,944 | +1,142 |
-| twiddle store | 491,464 | -365 |
-| mover | 359,776 | +116 |
-| key port | 142,580 | -23 |
-| network | 241,419 | -40 |
-| key memory | 341,496 | -210 |
-| DMA | 60,303 | -105 |
-| dispatcher | 16,895 | -293 |
-| host registers | 6,615 | +826 |
+| lane | 345,760 | -377 |
+| compute pipeline | 234,248 | +846 |
+| sequencer | 92,528 | +123 |
+| scratchpad | 30,912 | +1,015 |
+| twiddle store | 508,360 | -298 |
+| mover | 359,416 | +71 |
+| key port | 142,591 | +279 |
+| network | 237,770 | +47 |
+| key memory | 355,923 | +138 |
+| DMA | 60,963 | -126 |
+| dispatcher | 17,213 | +272 |
+| host registers | 6,608 | +736 |
 
 ## Known issues
 
 Each line names a gap and its reason. Tests that fail stay in the suite and
 are listed in `dv/known_failures.txt`; there are none at present.
 
-- Timing at 400 MHz is not met in synthesis. The first synthesis of the
-  default build (`make synth`) misses in eight units, worst by 445 ps in the
-  lane (table above). Timed with pin loads only, every failing path meets, and
-  two units placed alone met with margin, so most of the miss is the wire-load
-  estimate of a 2.3 million cell netlist. A second attempt that pipelines the
-  sequencer's fetch address, the dispatcher's control address, the DMA's key
-  acknowledgement count, the key bank's tag write enable and the multiplier's
-  operand fan-out is under way and has not landed.
+- Timing at 400 MHz is not met in synthesis after two attempts (`make synth`,
+  table above). The lane and the twiddle store miss by 377 and 298 ps, both at
+  the register after the first 16 x 16 partial products of the Montgomery
+  multiplier. Timed with pin loads only, those paths meet with 302 and 381 ps
+  to spare, so the miss is the wire estimate of a 2.4 million cell netlist.
+  Meeting it needs another multiplier stage, which changes the lane latency.
+  The DMA misses by 126 ps on a loop from the issue stage's landing-credit
+  take through the output arbiter to the read path's destination address.
 - Layout (`make pnr`), equivalence of netlists to the RTL and the gate-level
   run from unknown state have not been run.
 - The mover's 32-flit landing buffer (9,696 bits per core) is held in flops,
@@ -138,9 +144,10 @@ are listed in `dv/known_failures.txt`; there are none at present.
   differ by a few cycles on one seed, which points at testbench ordering and
   has not been traced.
 - Coverage counts only code that the one- and two-core builds elaborate.
-- Design-review cases 8 and 10 and second-review case 6 have tests of their
-  results only: the wait of a job for its seeds, the load rate of other cores
-  during a transform and the idle time after a short job are not measured.
+- A job started on an idle core can wait for its own seeds, because their
+  fetch is served at lower priority behind the job's own HLOAD. In
+  `dr9_new_modulus` one job of eight waited 37 cycles. Jobs promoted from
+  pending never waited.
 - Two review cases of isolation are not yet tests: a tag changed by the
   release sweep one cycle before, in the same cycle as and one cycle after a
   read's bank access, and a retagging write racing a read of another context.
