@@ -9,6 +9,7 @@ rtl/apy_credit_tx.sv
 rtl/apy_rst_sync.sv
 rtl/apy_ram_1r1w.sv
 rtl/apy_ram_1rw.sv
+rtl/apy_page_addr.sv
 rtl/apy_seq_score.sv
 rtl/apy_seq_fetch.sv
 rtl/apy_seq_issue.sv
@@ -29,6 +30,7 @@ rtl/apy_noc.sv
 rtl/apy_keymem_bank.sv
 rtl/apy_keymem.sv
 rtl/apy_dma_split.sv
+rtl/apy_dma_axi_addr.sv
 rtl/apy_dma_cmd.sv
 rtl/apy_dma_issue.sv
 rtl/apy_dma_rd.sv

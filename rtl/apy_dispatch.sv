@@ -230,7 +230,20 @@ module apy_dispatch
   );
 
   assign target = use_idle ? idle_index : open_index;
-  assign target_job_id = state_q[target].current_valid ? !state_q[target].current_job_id : 1'b0;
+
+  // A single core is read without the index, whose one bit would pass the end
+  // of the array. Only the current job of the chosen core is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_state_t target_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (CORES > 1) begin : g_target_several
+    assign target_state = state_q[target];
+  end else begin : g_target_single
+    assign target_state = state_q[0];
+  end
+
+  assign target_job_id = target_state.current_valid ? !target_state.current_job_id : 1'b0;
 
   // Job bus, held until the chosen core takes it
   job_t             job_q;
@@ -315,7 +328,11 @@ module apy_dispatch
       .grant_index(source_index)
   );
 
-  assign end_record = core_disp_end[CORE_W'(source_index)];
+  if (CORES > 1) begin : g_end_several
+    assign end_record = core_disp_end[CORE_W'(source_index)];
+  end else begin : g_end_single
+    assign end_record = core_disp_end[0];
+  end
 
   always_comb begin
     cq_push_entry = '0;

@@ -75,13 +75,9 @@ module apy_dma_rd
   logic                                                   ctl_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [               SLOT_W-1:0]                  ar_head;
-  logic                                                   ar_valid_q;
-  logic      [               SLOT_W-1:0]                  ar_id_q;
-  logic      [          HOST_BEAT_W-1:0]                  ar_beat_q;
-  logic      [          BURST_LEN_W-1:0]                  ar_len_q;
 
   // Data capture
-  logic                                                   rready_q;
+  logic                                                   rready;
   logic                                                   r_valid_s1;
   logic      [               SLOT_W-1:0]                  r_id_s1;
   logic      [               BEAT_W-1:0]                  r_data_s1;
@@ -143,7 +139,6 @@ module apy_dma_rd
 
   // Address channel, one burst per slot in issue order
   assign ar_push = issue_alloc_valid && !issue_alloc_info.write;
-  assign ar_pop  = ar_head_valid && (!ar_valid_q || m_axi_arready);
 
   apy_fifo #(
       .WIDTH(SLOT_W),
@@ -160,52 +155,46 @@ module apy_dma_rd
       .count     (ar_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_id_q    <= '0;
-      ar_beat_q  <= '0;
-      ar_len_q   <= '0;
-    end else if (ar_pop) begin
-      ar_valid_q <= 1'b1;
-      ar_id_q    <= ar_head;
-      ar_beat_q  <= issue_slot_info[ar_head].host_beat;
-      ar_len_q   <= issue_slot_info[ar_head].len;
-    end else if (m_axi_arready) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  assign m_axi_arid    = ar_id_q;
-  assign m_axi_araddr  = {ar_beat_q, BEAT_BYTES_W'(0)};
-  assign m_axi_arlen   = 8'(ar_len_q - 1'b1);
-  assign m_axi_arsize  = 3'd5;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
-  assign m_axi_arvalid = ar_valid_q;
+  apy_dma_axi_addr u_ar (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .head_valid    (ar_head_valid),
+      .head_slot     (ar_head),
+      .head_host_beat(issue_slot_info[ar_head].host_beat),
+      .head_len      (issue_slot_info[ar_head].len),
+      .head_pop      (ar_pop),
+      .axi_id        (m_axi_arid),
+      .axi_addr      (m_axi_araddr),
+      .axi_len       (m_axi_arlen),
+      .axi_size      (m_axi_arsize),
+      .axi_burst     (m_axi_arburst),
+      .axi_cache     (m_axi_arcache),
+      .axi_prot      (m_axi_arprot),
+      .axi_valid     (m_axi_arvalid),
+      .axi_ready     (m_axi_arready)
+  );
 
   // Read data capture. RREADY follows the synchronized reset directly so it
   // is high from the first cycle out of reset.
-  assign rready_q = rst_n;
+  assign rready = rst_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_s1 <= 1'b0;
     end else begin
-      r_valid_s1 <= m_axi_rvalid && rready_q;
+      r_valid_s1 <= m_axi_rvalid && rready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid && rready_q) begin
+    if (m_axi_rvalid && rready) begin
       r_id_s1    <= m_axi_rid;
       r_data_s1  <= m_axi_rdata;
       r_error_s1 <= m_axi_rresp[1];
     end
   end
 
-  assign m_axi_rready = rready_q;
+  assign m_axi_rready = rready;
   assign buffer_write_row = {r_id_s1, arrived_q[r_id_s1][BURST_BEAT_W-1:0]};
   assign rd_cmd_error_valid = r_valid_s1 && r_error_s1 && !issue_slot_info[r_id_s1].ctl;
   assign rd_cmd_error_entry = issue_slot_info[r_id_s1].entry;

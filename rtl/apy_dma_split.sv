@@ -20,32 +20,21 @@ module apy_dma_split
     output logic                    last_burst
 );
 
-  localparam int unsigned PAGE_W = HOST_BEAT_W - PAGE_BEAT_W;
-  localparam int unsigned PIECES = 4;
-  localparam int unsigned PIECE_W = PAGE_W / PIECES;
+  logic                    busy_q;
+  logic                    len_valid_q;
+  logic                    key_q;
+  logic [BEAT_COUNT_W-1:0] beats_left_q;
+  logic [     LOCAL_W-1:0] local_q;
+  logic [ BURST_LEN_W-1:0] len_q;
 
-  typedef logic [PIECES-1:0][PIECE_W-1:0] page_t;
-
-  logic                     busy_q;
-  logic                     len_valid_q;
-  logic                     key_q;
-  logic  [ HOST_BEAT_W-1:0] host_beat_q;
-  page_t                    page;
-  page_t                    page_next;
-  page_t                    piece_next_q;
-  logic  [      PIECES-1:0] piece_full_q;
-  logic  [BEAT_COUNT_W-1:0] beats_left_q;
-  logic  [     LOCAL_W-1:0] local_q;
-  logic  [ BURST_LEN_W-1:0] len_q;
-
-  logic  [ PAGE_BEAT_W-1:0] page_offset;
-  logic  [   PAGE_BEAT_W:0] page_room;
-  logic  [   PAGE_BEAT_W:0] offset_sum;
-  logic  [ BURST_LEN_W-1:0] next_len;
-  logic  [     LOCAL_W-1:0] local_step;
+  logic [ PAGE_BEAT_W-1:0] page_offset;
+  logic [   PAGE_BEAT_W:0] page_room;
+  logic [   PAGE_BEAT_W:0] offset_sum;
+  logic [ BURST_LEN_W-1:0] next_len;
+  logic [     LOCAL_W-1:0] local_step;
 
   // Next burst length: the smallest of what is left, the page room and 16
-  assign page_offset = host_beat_q[PAGE_BEAT_W-1:0];
+  assign page_offset = host_beat[PAGE_BEAT_W-1:0];
   assign page_room   = (PAGE_BEAT_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
 
   always_comb begin
@@ -85,44 +74,26 @@ module apy_dma_split
     end
   end
 
-  // Host address, data path. A burst never crosses a page, so only the beat
-  // in the page is added to, and the page number steps by one when it wraps.
-  // The next page number is prepared in four pieces, each incremented alone a
-  // cycle ahead, and a piece takes its increment when every piece below it is
-  // all ones. That keeps a 52-bit carry chain out of the issue cycle. The
-  // pieces are never stale at an issue, because a new burst length takes a
-  // cycle after every change of address.
+  // Host address. A burst never crosses a page, so only the beat in the page
+  // is added to, and the page number steps by one when it wraps. A new burst
+  // length takes a cycle after every change of address, so no issue follows a
+  // load or an issue in the next cycle, as the counter needs.
   assign offset_sum = {1'b0, page_offset} + (PAGE_BEAT_W + 1)'(len_q);
-  assign page = host_beat_q[HOST_BEAT_W-1:PAGE_BEAT_W];
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < PIECES; i++) begin
-      piece_next_q[i] <= page[i] + 1'b1;
-      piece_full_q[i] <= &page[i];
-    end
-  end
-
-  always_comb begin
-    logic carry;
-    carry = 1'b1;
-    for (int i = 0; i < PIECES; i++) begin
-      page_next[i] = carry ? piece_next_q[i] : page[i];
-      carry = carry && piece_full_q[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_valid) begin
-      host_beat_q <= load_host_beat;
-    end else if (issue) begin
-      host_beat_q[PAGE_BEAT_W-1:0] <= offset_sum[PAGE_BEAT_W-1:0];
-      if (offset_sum[PAGE_BEAT_W]) host_beat_q[HOST_BEAT_W-1:PAGE_BEAT_W] <= page_next;
-    end
-  end
+  apy_page_addr #(
+      .WIDTH   (HOST_BEAT_W),
+      .OFFSET_W(PAGE_BEAT_W)
+  ) u_host_beat (
+      .clk        (clk),
+      .load       (load_valid),
+      .load_addr  (load_host_beat),
+      .step       (issue),
+      .step_offset(offset_sum),
+      .addr       (host_beat)
+  );
 
   assign busy = busy_q;
   assign ready = busy_q && len_valid_q;
-  assign host_beat = host_beat_q;
   assign local_addr = local_q;
   assign burst_len = len_q;
   assign last_burst = (beats_left_q == BEAT_COUNT_W'(len_q));

@@ -128,10 +128,6 @@ module apy_dma_wr
   logic                                                          aw_head_valid;
   logic       [                     SLOT_W-1:0]                  aw_head;
   logic                                                          aw_pop;
-  logic                                                          aw_valid_q;
-  logic       [                     SLOT_W-1:0]                  aw_id_q;
-  logic       [                HOST_BEAT_W-1:0]                  aw_beat_q;
-  logic       [                BURST_LEN_W-1:0]                  aw_len_q;
   logic                                                          w_order_valid;
   logic       [                     SLOT_W-1:0]                  w_order_head;
   logic                                                          w_order_pop;
@@ -144,7 +140,7 @@ module apy_dma_wr
   logic       [                  W_COUNT_W-1:0]                  w_count;
   w_entry_t                                                      w_push_entry;
   w_entry_t                                                      w_head;
-  logic                                                          bready_q;
+  logic                                                          bready;
 
   logic       [                     BEAT_W-1:0]                  buffer_read_data;
 
@@ -270,7 +266,7 @@ module apy_dma_wr
     assign alloc = issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s));
     assign request_sent = out_wr_grant && (gather_index == SLOT_W'(s));
     assign fill = fill_valid_s1 && (fill_slot_s1 == SLOT_W'(s));
-    assign b_hit = m_axi_bvalid && bready_q && (m_axi_bid == SLOT_W'(s));
+    assign b_hit = m_axi_bvalid && bready && (m_axi_bid == SLOT_W'(s));
 
     // Next beat or key line to ask for
     always_ff @(posedge clk) begin
@@ -304,7 +300,7 @@ module apy_dma_wr
         end
         if (fill) gathered_q[s] <= gathered_q[s] + 1'b1;
         if (fill_complete && (fill_slot_s1 == SLOT_W'(s))) aw_pushed_q[s] <= 1'b1;
-        if (m_axi_awvalid && m_axi_awready && (aw_id_q == SLOT_W'(s))) aw_sent_q[s] <= 1'b1;
+        if (m_axi_awvalid && m_axi_awready && (m_axi_awid == SLOT_W'(s))) aw_sent_q[s] <= 1'b1;
         if (b_hit) begin
           ctl_done_q[s]  <= 1'b1;
           ctl_error_q[s] <= m_axi_bresp[1];
@@ -332,32 +328,24 @@ module apy_dma_wr
       .count     (aw_count)
   );
 
-  assign aw_pop = aw_head_valid && (!aw_valid_q || m_axi_awready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_id_q    <= '0;
-      aw_beat_q  <= '0;
-      aw_len_q   <= '0;
-    end else if (aw_pop) begin
-      aw_valid_q <= 1'b1;
-      aw_id_q    <= aw_head;
-      aw_beat_q  <= issue_slot_info[aw_head].host_beat;
-      aw_len_q   <= issue_slot_info[aw_head].len;
-    end else if (m_axi_awready) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  assign m_axi_awid    = aw_id_q;
-  assign m_axi_awaddr  = {aw_beat_q, BEAT_BYTES_W'(0)};
-  assign m_axi_awlen   = 8'(aw_len_q - 1'b1);
-  assign m_axi_awsize  = 3'd5;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = aw_valid_q;
+  apy_dma_axi_addr u_aw (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .head_valid    (aw_head_valid),
+      .head_slot     (aw_head),
+      .head_host_beat(issue_slot_info[aw_head].host_beat),
+      .head_len      (issue_slot_info[aw_head].len),
+      .head_pop      (aw_pop),
+      .axi_id        (m_axi_awid),
+      .axi_addr      (m_axi_awaddr),
+      .axi_len       (m_axi_awlen),
+      .axi_size      (m_axi_awsize),
+      .axi_burst     (m_axi_awburst),
+      .axi_cache     (m_axi_awcache),
+      .axi_prot      (m_axi_awprot),
+      .axi_valid     (m_axi_awvalid),
+      .axi_ready     (m_axi_awready)
+  );
 
   // Write data in AW order, each burst only after its own AW
   apy_fifo #(
@@ -418,10 +406,10 @@ module apy_dma_wr
   assign m_axi_wlast = w_head.last;
 
   // Write responses, BREADY high from the first cycle out of reset
-  assign bready_q = rst_n;
+  assign bready = rst_n;
 
-  assign m_axi_bready = bready_q;
-  assign wr_cmd_error_valid = m_axi_bvalid && bready_q && m_axi_bresp[1] &&
+  assign m_axi_bready = bready;
+  assign wr_cmd_error_valid = m_axi_bvalid && bready && m_axi_bresp[1] &&
       !issue_slot_info[m_axi_bid].ctl;
   assign wr_cmd_error_entry = issue_slot_info[m_axi_bid].entry;
 

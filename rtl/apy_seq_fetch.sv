@@ -51,54 +51,48 @@ module apy_seq_fetch
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned SPAN_W = PAGE_BEAT_W + 1;
   localparam int unsigned PAGE_SHIFT = BEAT_SHIFT + PAGE_BEAT_W;
-  localparam int unsigned PAGE_W = HOST_ADDR_W - PAGE_SHIFT;
-  localparam int unsigned PIECES = 4;
-  localparam int unsigned PIECE_W = PAGE_W / PIECES;
 
   typedef logic [BEAT_INDEX_W-1:0] beat_index_t;
   typedef logic [SPAN_W-1:0] span_t;
   typedef logic [BEAT_INSTRS-1:0][INSTR_W-1:0] row_t;
-  typedef logic [PIECES-1:0][PIECE_W-1:0] page_t;
 
   // Job constants
-  logic        [   INDEX_W-1:0] prog_len_q;
-  beat_index_t                  total_beats_q;
+  logic        [    INDEX_W-1:0] prog_len_q;
+  beat_index_t                   total_beats_q;
 
   // Beat counters, each running from 0 to total_beats_q
-  beat_index_t                  request_beat_q;
-  beat_index_t                  write_beat_q;
-  beat_index_t                  commit_beat_q;
-  beat_index_t                  pop_beat_q;
-  logic                         outstanding_q;
-  page_t                        request_page_q;
-  page_t                        request_page_next;
-  page_t                        piece_next_q;
-  logic        [    PIECES-1:0] piece_full_q;
-  logic        [PAGE_SHIFT-1:0] request_offset_q;
-  logic        [  PAGE_SHIFT:0] request_offset_sum;
+  beat_index_t                   request_beat_q;
+  beat_index_t                   write_beat_q;
+  beat_index_t                   commit_beat_q;
+  beat_index_t                   pop_beat_q;
+  logic                          outstanding_q;
+
+  // Host address of the next request
+  logic        [HOST_ADDR_W-1:0] request_addr;
+  logic        [   PAGE_SHIFT:0] request_offset_sum;
 
   // Queue storage and read side
-  row_t        [      ROWS-1:0] rows_q;
-  logic        [   INDEX_W-1:0] read_index_q;
+  row_t        [       ROWS-1:0] rows_q;
+  logic        [    INDEX_W-1:0] read_index_q;
 
-  beat_index_t                  rows_used;
-  span_t                        rows_free;
-  span_t                        beats_left;
-  span_t                        page_left;
-  span_t                        request_beats;
-  span_t                        request_beats_q;
-  logic                         sizing_valid_q;
-  logic                         beat_take;
-  logic                         row_done;
-  logic        [     ROW_W-1:0] read_row;
-  logic        [POSITION_W-1:0] read_position;
-  logic        [   INDEX_W-1:0] next_index;
+  beat_index_t                   rows_used;
+  span_t                         rows_free;
+  span_t                         beats_left;
+  span_t                         page_left;
+  span_t                         request_beats;
+  span_t                         request_beats_q;
+  logic                          sizing_valid_q;
+  logic                          beat_take;
+  logic                          row_done;
+  logic        [      ROW_W-1:0] read_row;
+  logic        [ POSITION_W-1:0] read_position;
+  logic        [    INDEX_W-1:0] next_index;
 
   // Request sizing
   assign rows_used  = request_beat_q - pop_beat_q;
   assign rows_free  = span_t'(ROWS) - span_t'(rows_used);
   assign beats_left = span_t'(total_beats_q - request_beat_q);
-  assign page_left  = span_t'(PAGE_BEATS) - span_t'(request_offset_q[BEAT_SHIFT+:PAGE_BEAT_W]);
+  assign page_left  = span_t'(PAGE_BEATS) - span_t'(request_addr[BEAT_SHIFT+:PAGE_BEAT_W]);
 
   always_comb begin
     request_beats = rows_free;
@@ -127,7 +121,7 @@ module apy_seq_fetch
     fetch_cmd.op         = DMA_PROG;
     fetch_cmd.job_id     = job_id;
     fetch_cmd.tag        = {job_generation, TAG_PROG};
-    fetch_cmd.host_addr  = {request_page_q, request_offset_q};
+    fetch_cmd.host_addr  = request_addr;
     fetch_cmd.beats      = BEAT_COUNT_W'(request_beats_q);
     fetch_cmd.local_addr = 16'(request_beat_q);
     fetch_cmd.ctx        = job_ctx;
@@ -188,38 +182,22 @@ module apy_seq_fetch
 
   // Host address of the next request. A request never crosses a page, so
   // only the offset in the page is added to, and the page number steps by one
-  // when the offset wraps. The next page number is prepared in four pieces,
-  // each incremented alone a cycle ahead, and a piece takes its increment when
-  // every piece below it is all ones. That keeps a 52-bit carry chain out of
-  // the grant cycle. The pieces are never stale at a grant, because no grant
-  // follows a job start or another grant in the next cycle.
-  assign request_offset_sum = {1'b0, request_offset_q} +
+  // when the offset wraps. No grant follows a job start or another grant in
+  // the next cycle, as the counter needs.
+  assign request_offset_sum = {1'b0, request_addr[PAGE_SHIFT-1:0]} +
       (PAGE_SHIFT + 1)'(HOST_ADDR_W'(request_beats_q) << BEAT_SHIFT);
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < PIECES; i++) begin
-      piece_next_q[i] <= request_page_q[i] + 1'b1;
-      piece_full_q[i] <= &request_page_q[i];
-    end
-  end
-
-  always_comb begin
-    logic carry;
-    carry = 1'b1;
-    for (int i = 0; i < PIECES; i++) begin
-      request_page_next[i] = carry ? piece_next_q[i] : request_page_q[i];
-      carry = carry && piece_full_q[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_start) begin
-      {request_page_q, request_offset_q} <= job_prog_addr;
-    end else if (fetch_cmd_grant) begin
-      request_offset_q <= request_offset_sum[PAGE_SHIFT-1:0];
-      if (request_offset_sum[PAGE_SHIFT]) request_page_q <= request_page_next;
-    end
-  end
+  apy_page_addr #(
+      .WIDTH   (HOST_ADDR_W),
+      .OFFSET_W(PAGE_SHIFT)
+  ) u_request_addr (
+      .clk        (clk),
+      .load       (job_start),
+      .load_addr  (job_prog_addr),
+      .step       (fetch_cmd_grant),
+      .step_offset(request_offset_sum),
+      .addr       (request_addr)
+  );
 
   // Queue rows, one program beat each
   always_ff @(posedge clk) begin
