@@ -8,6 +8,8 @@ rtl/apy_rr_arb.sv
 rtl/apy_credit_tx.sv
 rtl/apy_rst_sync.sv
 rtl/apy_ram_1r1w.sv
+rtl/apy_read_pipe.sv
+rtl/apy_fifo_ram.sv
 rtl/apy_ram_1rw.sv
 rtl/apy_page_addr.sv
 rtl/apy_seq_score.sv

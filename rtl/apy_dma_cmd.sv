@@ -273,11 +273,13 @@ module apy_dma_cmd
     logic ack_up;
     logic ack_down;
     logic fault_seen;
+    logic fault_lower;
 
     assign alloc = accept_fire && (entry_free_index == ENTRY_W'(e));
     assign ack_up = rd_cmd_key_sent_valid && (rd_cmd_key_sent_entry == ENTRY_W'(e));
     assign ack_down = wr_cmd_key.valid && wr_cmd_key.ack && (wr_cmd_key.entry == ENTRY_W'(e));
     assign fault_seen = wr_cmd_key.valid && wr_cmd_key.fault && (wr_cmd_key.entry == ENTRY_W'(e));
+    assign fault_lower = wr_cmd_key.line < fault_line_q[e];
     assign entry_finished[e] = live_q[e] && (issued_q[e] || aborted_q[e]) &&
         !issue_cmd_entry_busy[e] && (acks_q[e] == '0);
 
@@ -322,10 +324,11 @@ module apy_dma_cmd
         if (ack_up && !ack_down) acks_q[e] <= acks_q[e] + 1'b1;
         else if (ack_down && !ack_up) acks_q[e] <= acks_q[e] - 1'b1;
 
-        // Saturating count, first fault in arrival order
+        // Saturating count and the lowest faulting line, because bursts and banks answer
+        // out of order
         if (fault_seen) begin
           if (fault_count_q[e] != '1) fault_count_q[e] <= fault_count_q[e] + 1'b1;
-          if (!fault_line_valid_q[e]) begin
+          if (!fault_line_valid_q[e] || fault_lower) begin
             fault_line_valid_q[e] <= 1'b1;
             fault_line_q[e]       <= wr_cmd_key.line;
           end

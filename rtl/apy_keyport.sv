@@ -92,6 +92,7 @@ module apy_keyport
   logic half_fault_q;
   logic line_done;
   logic line_fault;
+  logic fault_line_lower;
 
   // Request output
   logic load_issue;
@@ -133,9 +134,10 @@ module apy_keyport
   logic [BANK_W-1:0] rd_digit;
   logic rd_free;
   logic rd_start;
-  logic [SPAD_BANKS-1:0] ret_valid_q[SPAD_RD_LATENCY];
-  logic [ASM_PTR_W-1:0] ret_entry_q[SPAD_RD_LATENCY];
-  logic [BANK_W-1:0] ret_digit_q[SPAD_RD_LATENCY];
+  logic [SPAD_BANKS-1:0] ret_valid;
+  logic [ASM_PTR_W+BANK_W-1:0] ret_info;
+  logic [ASM_PTR_W-1:0] ret_entry;
+  logic [BANK_W-1:0] ret_digit;
 
   // Line assembly
   logic [WORD_W-1:0] asm_word_q[ASM_ENTRIES][LINE_WORDS];
@@ -185,7 +187,8 @@ module apy_keyport
     end
   end
 
-  // Fault record of the running command, in the order responses arrive
+  // Fault record of the running command. Responses of different banks can pass each other, so
+  // the lowest faulting line is kept rather than the first to arrive.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_count_q      <= '0;
@@ -201,7 +204,7 @@ module apy_keyport
       if (data_take && !head_hdr.last) half_fault_q <= head_hdr.fault;
       if (line_fault) begin
         if (fault_count_q != '1) fault_count_q <= fault_count_q + 1'b1;
-        if (!fault_line_valid_q) begin
+        if (!fault_line_valid_q || fault_line_lower) begin
           fault_line_valid_q <= 1'b1;
           fault_line_q       <= head_hdr.addr[KEY_LINE_W-1:0];
         end
@@ -327,6 +330,7 @@ module apy_keyport
   assign rx_pop = data_take || head_is_ack || head_is_other;
   assign line_done = (data_take && head_hdr.last) || head_is_ack;
   assign line_fault = line_done && (head_hdr.fault || (head_is_data && half_fault_q));
+  assign fault_line_lower = head_hdr.addr[KEY_LINE_W-1:0] < fault_line_q;
 
   // Every popped flit frees one reserved place and returns one network credit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -394,23 +398,20 @@ module apy_keyport
     for (int unsigned b = 0; b < SPAD_BANKS; b++) key_spad_rd_row[b] = {cmd_slot_q, rd_index_q};
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned s = 0; s < SPAD_RD_LATENCY; s++) ret_valid_q[s] <= '0;
-    end else begin
-      ret_valid_q[0] <= spad_key_rd_grant & rd_pending_q;
-      for (int unsigned s = 1; s < SPAD_RD_LATENCY; s++) ret_valid_q[s] <= ret_valid_q[s-1];
-    end
-  end
+  apy_read_pipe #(
+      .BANKS  (SPAD_BANKS),
+      .LATENCY(SPAD_RD_LATENCY),
+      .INFO_W (ASM_PTR_W + BANK_W)
+  ) u_read_pipe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_valid  (spad_key_rd_grant & rd_pending_q),
+      .read_info   ({rd_entry_q, rd_digit}),
+      .return_valid(ret_valid),
+      .return_info (ret_info)
+  );
 
-  always_ff @(posedge clk) begin
-    ret_entry_q[0] <= rd_entry_q;
-    ret_digit_q[0] <= rd_digit;
-    for (int unsigned s = 1; s < SPAD_RD_LATENCY; s++) begin
-      ret_entry_q[s] <= ret_entry_q[s-1];
-      ret_digit_q[s] <= ret_digit_q[s-1];
-    end
-  end
+  assign {ret_entry, ret_digit} = ret_info;
 
   // Line assembly, word w of line i coming from bank w ^ digit(i)
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,10 +426,7 @@ module apy_keyport
         asm_send_ptr_q <= asm_send_ptr_q + 1'b1;
       end
       for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-        if (ret_valid_q[SPAD_RD_LATENCY-1][b]) begin
-          asm_have_q[ret_entry_q[SPAD_RD_LATENCY-1]][BANK_W'(b)^ret_digit_q[SPAD_RD_LATENCY-1]] <=
-              1'b1;
-        end
+        if (ret_valid[b]) asm_have_q[ret_entry][BANK_W'(b)^ret_digit] <= 1'b1;
       end
       if (rd_start) asm_alloc_ptr_q <= asm_alloc_ptr_q + 1'b1;
       if (rd_start != store_second_q) begin
@@ -440,10 +438,7 @@ module apy_keyport
   always_ff @(posedge clk) begin
     if (rd_start) asm_line_q[asm_alloc_ptr_q] <= next_line;
     for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-      if (ret_valid_q[SPAD_RD_LATENCY-1][b]) begin
-        asm_word_q[ret_entry_q[SPAD_RD_LATENCY-1]][BANK_W'(b)^ret_digit_q[SPAD_RD_LATENCY-1]] <=
-            spad_rd_data[b];
-      end
+      if (ret_valid[b]) asm_word_q[ret_entry][BANK_W'(b)^ret_digit] <= spad_rd_data[b];
     end
   end
 

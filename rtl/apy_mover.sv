@@ -52,6 +52,7 @@ module apy_mover
   localparam int unsigned RSP_PTR_W = $clog2(RSP_ENTRIES);
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_ENTRIES + 1);
   localparam int unsigned RSP_CREDIT_W = $clog2(NOC_IN_DEPTH + 1);
+  localparam int unsigned RET_INFO_W = RSP_PTR_W + SPAD_BANKS * POSITION_W;
 
   // Read only by the bound checker, so lint would call them unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,15 +104,16 @@ module apy_mover
   logic                                         rd_free;
   logic                                         rd_take;
 
-  // Read return, SPAD_RD_LATENCY stages per bank
-  logic      [  SPAD_BANKS-1:0]                 ret_valid_q          [SPAD_RD_LATENCY];
-  logic      [   RSP_PTR_W-1:0]                 ret_entry_q          [SPAD_RD_LATENCY];
-  logic      [  SPAD_BANKS-1:0][POSITION_W-1:0] ret_position_q       [SPAD_RD_LATENCY];
+  // Read return
+  logic      [  SPAD_BANKS-1:0]                 ret_valid;
+  logic      [  RET_INFO_W-1:0]                 ret_info;
+  logic      [   RSP_PTR_W-1:0]                 ret_entry;
+  logic      [  SPAD_BANKS-1:0][POSITION_W-1:0] ret_position;
 
   // Response entries
   flit_hdr_t [ RSP_ENTRIES-1:0]                 rsp_hdr_q;
   logic      [ RSP_ENTRIES-1:0][FLIT_WORDS-1:0] rsp_have_q;
-  logic      [      WORD_W-1:0]                 rsp_word_q           [    RSP_ENTRIES] [FLIT_WORDS];
+  logic      [      WORD_W-1:0]                 rsp_word_q           [RSP_ENTRIES][FLIT_WORDS];
   logic      [   RSP_PTR_W-1:0]                 rsp_alloc_ptr_q;
   logic      [   RSP_PTR_W-1:0]                 rsp_send_ptr_q;
   logic      [ RSP_COUNT_W-1:0]                 rsp_used_q;
@@ -132,7 +134,7 @@ module apy_mover
   cmd_done_t                                    notice_q;
   logic                                         credit_q;
 
-  apy_fifo #(
+  apy_fifo_ram #(
       .WIDTH($bits(flit_t)),
       .DEPTH(CORE_TGT_RX_DEPTH)
   ) u_rx_fifo (
@@ -228,23 +230,20 @@ module apy_mover
   end
 
   // Read return
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned s = 0; s < SPAD_RD_LATENCY; s++) ret_valid_q[s] <= '0;
-    end else begin
-      ret_valid_q[0] <= spad_tgt_rd_grant & rd_pending_q;
-      for (int unsigned s = 1; s < SPAD_RD_LATENCY; s++) ret_valid_q[s] <= ret_valid_q[s-1];
-    end
-  end
+  apy_read_pipe #(
+      .BANKS  (SPAD_BANKS),
+      .LATENCY(SPAD_RD_LATENCY),
+      .INFO_W (RET_INFO_W)
+  ) u_read_pipe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_valid  (spad_tgt_rd_grant & rd_pending_q),
+      .read_info   ({rd_entry_q, rd_position_q}),
+      .return_valid(ret_valid),
+      .return_info (ret_info)
+  );
 
-  always_ff @(posedge clk) begin
-    ret_entry_q[0]    <= rd_entry_q;
-    ret_position_q[0] <= rd_position_q;
-    for (int unsigned s = 1; s < SPAD_RD_LATENCY; s++) begin
-      ret_entry_q[s]    <= ret_entry_q[s-1];
-      ret_position_q[s] <= ret_position_q[s-1];
-    end
-  end
+  assign {ret_entry, ret_position} = ret_info;
 
   // Response entries
   assign rsp_send = (rsp_used_q != '0) && (&rsp_have_q[rsp_send_ptr_q]) && rsp_credit_available;
@@ -261,9 +260,7 @@ module apy_mover
         rsp_send_ptr_q <= rsp_send_ptr_q + 1'b1;
       end
       for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-        if (ret_valid_q[SPAD_RD_LATENCY-1][b]) begin
-          rsp_have_q[ret_entry_q[SPAD_RD_LATENCY-1]][ret_position_q[SPAD_RD_LATENCY-1][b]] <= 1'b1;
-        end
+        if (ret_valid[b]) rsp_have_q[ret_entry][ret_position[b]] <= 1'b1;
       end
       if (rd_take) rsp_alloc_ptr_q <= rsp_alloc_ptr_q + 1'b1;
       if (rd_take != rsp_send) begin
@@ -275,10 +272,7 @@ module apy_mover
   always_ff @(posedge clk) begin
     if (rd_take) rsp_hdr_q[rsp_alloc_ptr_q] <= head_hdr;
     for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-      if (ret_valid_q[SPAD_RD_LATENCY-1][b]) begin
-        rsp_word_q[ret_entry_q[SPAD_RD_LATENCY-1]][ret_position_q[SPAD_RD_LATENCY-1][b]] <=
-            spad_rd_data[b];
-      end
+      if (ret_valid[b]) rsp_word_q[ret_entry][ret_position[b]] <= spad_rd_data[b];
     end
   end
 

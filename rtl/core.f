@@ -5,6 +5,8 @@ rtl/apy_fifo.sv
 rtl/apy_credit_tx.sv
 rtl/apy_ram_1r1w.sv
 rtl/apy_page_addr.sv
+rtl/apy_read_pipe.sv
+rtl/apy_fifo_ram.sv
 rtl/apy_seq_score.sv
 rtl/apy_seq_fetch.sv
 rtl/apy_seq_issue.sv

@@ -32,7 +32,10 @@ module apy_keyport_sva
     input logic      [                  SPAD_BANKS-1:0]             spad_key_wr_grant,
     input logic      [                  SPAD_BANKS-1:0]             key_spad_rd_req,
     input logic      [                  SPAD_BANKS-1:0]             spad_key_rd_grant,
-    input logic                                                     key_seq_done_valid
+    input logic                                                     key_seq_done_valid,
+    input cmd_done_t                                                key_seq_done,
+    input logic                                                     cmd_accept,
+    input flit_t                                                    rx_head
 );
 
   flit_hdr_t                  req_hdr;
@@ -50,6 +53,9 @@ module apy_keyport_sva
   logic                       req_write_second;
   logic                       rsp_read_first;
   logic                       rsp_read_second;
+  logic                       pop_fault;
+  logic                       lowest_valid_q;
+  logic      [KEY_LINE_W-1:0] lowest_line_q;
 
   assign req_hdr = core_noc_req_flit.hdr;
   assign rsp_hdr = noc_core_rsp_flit.hdr;
@@ -91,6 +97,28 @@ module apy_keyport_sva
       if (fault_banks_q[b] && (!wr_valid_q[b] || (wr_data_q[b] != '0))) fault_words_zero = 1'b0;
     end
   end
+
+  // Lowest faulting line of the command, from the flits as they leave the receive FIFO
+  assign pop_fault = rx_pop && rx_head.hdr.fault
+      && (rx_head.hdr.ftype inside {FLIT_KEY_RD_DATA, FLIT_KEY_WR_ACK});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lowest_valid_q <= 1'b0;
+      lowest_line_q  <= '0;
+    end else if (cmd_accept) begin
+      lowest_valid_q <= 1'b0;
+    end else if (pop_fault
+        && (!lowest_valid_q || (rx_head.hdr.addr[KEY_LINE_W-1:0] < lowest_line_q))) begin
+      lowest_valid_q <= 1'b1;
+      lowest_line_q  <= rx_head.hdr.addr[KEY_LINE_W-1:0];
+    end
+  end
+
+  done_lowest_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_seq_done_valid |-> (key_seq_done.fault_line_valid == lowest_valid_q)
+          && (!lowest_valid_q || (key_seq_done.fault_line == lowest_line_q)));
 
   // Receive FIFO and its reservation
   rx_no_overflow :

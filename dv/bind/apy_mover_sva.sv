@@ -9,6 +9,8 @@ module apy_mover_sva
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    noc_core_tgt_req_valid,
+    input flit_t                                   noc_core_tgt_req_flit,
+    input logic                                    rx_head_valid,
     input logic                                    rx_push_ready,
     input logic  [$clog2(CORE_TGT_RX_DEPTH+1)-1:0] rx_count,
     input logic                                    rx_pop,
@@ -38,6 +40,14 @@ module apy_mover_sva
   logic                  notice_take_q;
   logic [SPAD_BANKS-1:0] wr_waiting_q;
 
+  // Reference queue of the landing buffer
+  localparam int unsigned SHADOW_PTR_W = $clog2(CORE_TGT_RX_DEPTH);
+
+  flit_t                    shadow_q       [CORE_TGT_RX_DEPTH];
+  logic  [SHADOW_PTR_W-1:0] shadow_write_q;
+  logic  [SHADOW_PTR_W-1:0] shadow_read_q;
+  logic  [  SHADOW_PTR_W:0] shadow_count_q;
+
   // Independent tally of words accepted and written
   assign pop_is_write = rx_pop && (rx_head.hdr.ftype == FLIT_SPAD_WR);
 
@@ -56,6 +66,32 @@ module apy_mover_sva
       words_written_q <= words_written_q + TALLY_W'($countones(spad_tgt_wr_grant));
     end
   end
+
+  // Flits leave the landing buffer in arrival order, and the head shows from the cycle after
+  // its flit arrived
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_write_q <= '0;
+      shadow_read_q  <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (noc_core_tgt_req_valid) shadow_write_q <= shadow_write_q + 1'b1;
+      if (rx_pop) shadow_read_q <= shadow_read_q + 1'b1;
+      shadow_count_q <= shadow_count_q + (SHADOW_PTR_W + 1)'(noc_core_tgt_req_valid)
+          - (SHADOW_PTR_W + 1)'(rx_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (noc_core_tgt_req_valid) shadow_q[shadow_write_q] <= noc_core_tgt_req_flit;
+  end
+
+  rx_head_when_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_head_valid == (shadow_count_q != '0));
+
+  rx_head_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_head_valid |-> (rx_head == shadow_q[shadow_read_q]));
 
   // Landing buffer
   rx_no_overflow :

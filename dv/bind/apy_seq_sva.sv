@@ -62,7 +62,17 @@ module apy_seq_sva
     input logic        [  SLOTS-1:0] written_q,
     input entry_mask_t               entry_valid_q,
     input resource_t                 entry_reads_q         [ENTRIES],
-    input resource_t                 entry_writes_q        [ENTRIES]
+    input resource_t                 entry_writes_q        [ENTRIES],
+    input logic        [        7:0] key_index,
+    // fault record
+    input logic                      start_q,
+    input logic                      key_hit,
+    input cmd_done_t                 key_seq_done,
+    input logic                      dma_hit,
+    input logic        [        7:0] dma_index,
+    input cmd_done_t                 mover_seq_notice,
+    input logic                      key_issued,
+    input logic                      dma_issued_q
 );
 
   localparam int unsigned IQ_ROWS = IQ_DEPTH / 4;
@@ -76,6 +86,16 @@ module apy_seq_sva
   assign exec_busy = seq_exec_cmd_valid || !exec_seq_idle
       || ((entry_valid_q & COMPUTE_ENTRIES) != '0);
 
+  // Fault record rebuilt from instruction indices
+  logic                  model_fault_valid_q;
+  logic [           7:0] model_fault_index_q;
+  logic [KEY_LINE_W-1:0] model_fault_line_q;
+  logic                  model_key_new;
+  logic                  model_dma_new;
+  logic                  model_key_wins;
+  logic [           7:0] model_index;
+  logic [KEY_LINE_W-1:0] model_line;
+
   // Resources held in flight, gathered entry by entry
   always_comb begin
     reads_live  = '0;
@@ -87,6 +107,36 @@ module apy_seq_sva
       end
     end
   end
+
+  // Earliest faulting instruction of the current job, by its index in the program
+  assign model_key_new = key_hit && key_seq_done.fault_line_valid;
+  assign model_dma_new = dma_hit && mover_seq_notice.fault_line_valid;
+  assign model_key_wins = model_key_new && (!model_dma_new || (key_index < dma_index));
+  assign model_index = model_key_wins ? key_index : dma_index;
+  assign model_line = model_key_wins ? key_seq_done.fault_line : mover_seq_notice.fault_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_fault_valid_q <= 1'b0;
+      model_fault_index_q <= '0;
+      model_fault_line_q  <= '0;
+    end else if (start_q) begin
+      model_fault_valid_q <= 1'b0;
+    end else if ((model_key_new || model_dma_new)
+        && (!model_fault_valid_q || (model_index < model_fault_index_q))) begin
+      model_fault_valid_q <= 1'b1;
+      model_fault_index_q <= model_index;
+      model_fault_line_q  <= model_line;
+    end
+  end
+
+  fault_line_by_program_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_disp_end_valid |-> (core_disp_end.fault_line_valid == model_fault_valid_q)
+          && (!model_fault_valid_q || (core_disp_end.fault_line == model_fault_line_q)));
+
+  issue_stamps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(key_issued && dma_issued_q));
 
   // Handshakes hold until taken
   end_stable :
@@ -267,5 +317,14 @@ bind apy_seq apy_seq_sva u_apy_seq_sva (
     .written_q             (u_issue.written_q),
     .entry_valid_q         (u_issue.u_score.valid_q),
     .entry_reads_q         (u_issue.u_score.reads_q),
-    .entry_writes_q        (u_issue.u_score.writes_q)
+    .entry_writes_q        (u_issue.u_score.writes_q),
+    .key_index             (u_issue.entry_index[ENTRY_KEY]),
+    .start_q               (start_q),
+    .key_hit               (key_hit),
+    .key_seq_done          (key_seq_done),
+    .dma_hit               (dma_hit),
+    .dma_index             (dma_index),
+    .mover_seq_notice      (mover_seq_notice),
+    .key_issued            (key_issued),
+    .dma_issued_q          (dma_issued_q)
 );
