@@ -128,13 +128,9 @@ are listed in `dv/known_failures.txt`; there are none at present.
   take through the output arbiter to the read path's destination address.
 - Layout (`make pnr`), equivalence of netlists to the RTL and the gate-level
   run from unknown state have not been run.
-- The mover's 32-flit landing buffer (9,696 bits per core) is held in flops,
-  not behind a RAM wrapper, and synthesis runs with a raised memory limit
-  for it.
-- The first faulting key line is the first to arrive within an instruction,
-  while the interface specification asks for the lowest-numbered faulting line
-  of the earliest faulting instruction. The current tests cannot tell the two
-  apart.
+- Synthesis runs with its memory limit raised to 16,384 bits. It was raised
+  for the mover's landing buffer, which now sits behind the RAM wrapper; no
+  run has checked whether another array still needs it.
 - The dispatcher keeps one control command (descriptor read or completion
   write) in flight, which costs two host round trips per job. Cores busy still
   measures 95.7%.
