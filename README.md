@@ -94,22 +94,22 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,401,398 cells (529,953 registers). After two rounds
-of pipelining, ten units meet the clock and three miss it; the estimate of the
-whole with layout wires misses by 235 ps:
+(`make synth`) gives 2,145,321 cells (461,417 registers) besides the RAM
+macros. After two rounds of pipelining, ten units meet the clock and four miss
+it; the estimate of the whole with layout wires misses by 217 ps:
 
 | unit | cells | worst slack (ps) |
 |---|---|---|
 | lane | 345,760 | -377 |
-| compute pipeline | 234,248 | +846 |
-| sequencer | 92,528 | +123 |
-| scratchpad | 30,912 | +1,015 |
+| compute pipeline | 234,128 | +708 |
+| sequencer | 95,376 | +331 |
+| scratchpad | 26,824 | +946 |
 | twiddle store | 508,360 | -298 |
-| mover | 359,416 | +71 |
-| key port | 142,591 | +279 |
-| network | 237,770 | +47 |
+| mover | 102,544 | +454 |
+| key port | 142,492 | +90 |
+| network | 239,297 | -51 |
 | key memory | 355,923 | +138 |
-| DMA | 60,963 | -126 |
+| DMA | 61,602 | -133 |
 | dispatcher | 17,213 | +272 |
 | host registers | 6,608 | +736 |
 
@@ -122,10 +122,15 @@ are listed in `dv/known_failures.txt`; there are none at present.
   table above). The lane and the twiddle store miss by 377 and 298 ps, both at
   the register after the first 16 x 16 partial products of the Montgomery
   multiplier. Timed with pin loads only, those paths meet with 302 and 381 ps
-  to spare, so the miss is the wire estimate of a 2.4 million cell netlist.
+  to spare, so the miss is the wire estimate of a 2.1 million cell netlist.
   Meeting it needs another multiplier stage, which changes the lane latency.
-  The DMA misses by 126 ps on a loop from the issue stage's landing-credit
-  take through the output arbiter to the read path's destination address.
+  The DMA misses by 133 ps on its landing-credit path, from the issue stage's
+  credit take through the issue arbiter and the reserved-length select to the
+  read path's destination address; a fix computes each core's credit count
+  with and without its reserved length ahead of arbitration. The network
+  misses by 51 ps at a request-plane arbiter's last-winner register; the same
+  unit met by 47 ps in the run before the mover's landing buffer moved to RAM,
+  so the figure moves with the netlist around it.
 - Layout (`make pnr`), equivalence of netlists to the RTL and the gate-level
   run from unknown state have not been run.
 - Synthesis runs with its memory limit raised to 16,384 bits. It was raised
