@@ -15,7 +15,7 @@ SIMULATORS  ?= sim,verilator
 LINT_BUILDS ?= 8:4 1:2 2:2 4:8 16:4
 ELAB_BUILDS ?= 8:4 1:2
 
-UNIT_TESTS  := lane agen
+UNIT_TESTS  := lane agen keybank fifo_ram
 
 # Tests also run from a random initial state of every flop
 RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2

@@ -17,6 +17,7 @@ module apy_keymem_bank #(
     input  logic                                noc_bank_rsp_credit,
     // sweeps
     input  logic                                key_bank_release_start,
+    // held from the cycle after the start until busy falls
     input  logic           [apy_pkg::CTX_W-1:0] key_bank_release_ctx,
     output logic                                bank_key_release_busy,
     output logic                                bank_key_reset_busy

@@ -26,6 +26,7 @@ module apy_keymem_sva #(
     input logic                                                            sweep_grant,
     input logic                                                            reset_sweep_q,
     input logic                                                            release_sweep_q,
+    input logic           [                            apy_pkg::CTX_W-1:0] key_bank_release_ctx,
     input logic                                                            valid_s1,
     input logic                                                            keep_s1,
     input logic           [apy_pkg::LINE_W+$bits(apy_pkg::flit_hdr_t)-1:0] masked_s1
@@ -128,6 +129,12 @@ module apy_keymem_sva #(
 
   a_release_sweep_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(release_cycles_q) <= 2 * LINES);
+
+  // The bank compares tags with the port's context in every sweep cycle, so the key memory
+  // must hold it for the whole sweep
+  a_release_context_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_sweep_q && $past(release_sweep_q) |-> $stable(key_bank_release_ctx));
 
   a_reset_sweep_length :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reset_cycles_q) <= RESET_SWEEP_CYCLES);
