@@ -21,6 +21,7 @@ UNIT_TESTS  := lane agen keybank fifo_ram
 RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2
 
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
 

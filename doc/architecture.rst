@@ -180,7 +180,7 @@ packets: the output stays locked until the last flit, and an input starts a
 packet only when its second flit is already queued or arrives in the same
 cycle (senders send both flits back to back, which is asserted). With that
 rule a head flit waits for at most one packet of each other input, so at most
-2 * (inputs - 1) cycles in which its output holds two credits: 16 cycles on the
+2 * (inputs - 1) cycles in which its output holds at least two credits: 16 cycles on the
 request plane and 46 on the response plane at eight cores.
 
 A target accepts a read only while it can place the response, and every

@@ -608,7 +608,7 @@ its own key instructions, which carry its own context.
 
 Inside the block, a flit at the head of a network input is passed by at most
 one packet of each other input of its plane. It therefore waits at most
-2 * (inputs - 1) cycles in which its output holds two credits, which is 16
+2 * (inputs - 1) cycles in which its output holds at least two credits, which is 16
 cycles on the request plane (the cores and the DMA) and 46 on the response
 plane (the key banks and the cores' target ports) at eight cores. Cycles in
 which the output holds fewer credits do not count, because they depend on how

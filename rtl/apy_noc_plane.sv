@@ -3,8 +3,8 @@
 // An output stays locked for the second flit of a two-flit packet, which we start only when both
 // flits are at the input. An unloaded flit reaches the output register two cycles after it enters,
 // and a waiting head flit lets every other input start at most one packet first. It therefore
-// waits at most 2 * (INPUTS - 1) cycles in which its output holds two credits (16 on the request
-// plane and 46 on the response plane at eight cores); cycles with fewer credits do not count.
+// waits at most 2 * (INPUTS - 1) cycles in which its output holds at least two credits (16 on the
+// request plane and 46 on the response plane at eight cores); cycles with fewer credits do not count.
 module apy_noc_plane #(
     parameter int unsigned INPUTS = 9,
     parameter int unsigned OUTPUTS = 24,

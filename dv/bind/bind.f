@@ -15,3 +15,6 @@ dv/bind/apy_twiddle_sva.sv
 dv/bind/apy_perf_monitor.sv
 dv/bind/apy_mover_arb_sva.sv
 dv/bind/apy_dma_cmd_sva.sv
+dv/bind/apy_mont_mul_formal_sva.sv
+dv/bind/apy_noc_formal_sva.sv
+dv/bind/apy_keymem_formal_sva.sv

@@ -1,0 +1,357 @@
+Formal proofs
+=============
+
+Four properties of the block are proved with SymbiYosys on small builds of the
+RTL: the Montgomery multiplier computes its product, a core and a key bank run
+in constant time, no key line reaches a core of another context, and the
+network keeps per-source order and moves a waiting flit within a stated bound.
+Each proof has a folder in ``dv/formal`` with its ``.sby`` file and a harness
+module that instantiates the RTL, drives it only as the protocol allows and
+holds the properties. ``make formal`` runs every task through
+``dv/formal/run.sh`` and then the constant-time miter in both simulators. It
+prints one line per task and fails when any task fails, runs out of time or
+ends without an answer, or when a simulation ends without its PASS line.
+
+A ``.sby`` file names only its harness and the proof models that stand in for
+RTL modules. Every other module is read from ``rtl`` by its name, so a unit
+that is split into new files needs no change to the proofs.
+
+The solvers take immediate assertions and a clocked ``assert property`` of
+one expression only, so the harnesses write their properties that way. The
+same properties are written again as concurrent SVA for simulation, in the
+checkers listed at the end.
+
+Montgomery multiplier
+---------------------
+
+``apy_mont_mul`` is built with ``WIDTH = 12`` (``R = 2^12``). For every odd
+``q`` with ``3 <= q < 2^11``, ``qinv = -q^-1 mod R``, one operand in ``[0, q)``
+and the other in ``[0, 2q)``, the product seven cycles after the operands must
+be ``a * b * R^-1 mod q``. The proof has three tasks.
+
+``pipeline`` shows that the multiplier computes, at its fixed latency, the
+same partial products, sums and final subtraction as a one-cycle description
+of its algorithm (``montgomery`` in the proof's package), and that
+``out_valid`` is ``in_valid`` seven cycles late. Every stage register is
+compared with its value in that description, so the solver carries each
+proven stage into the next. Each output depends only on the operands that
+entered seven cycles before it, so a run of ten cycles from reset with all
+inputs free, resets included, covers every operand value and every pattern of
+``in_valid`` one product deep. Depth 10 therefore completes the proof.
+
+``cancel`` and ``result`` are proofs about the one-cycle description alone,
+with every input free within the contract. ``cancel`` shows that
+``t = a * b + m * q`` is a multiple of ``R`` for the ``m`` the algorithm
+forms. ``result`` assumes this and shows that the product is below ``q`` and
+equals ``t / R`` or ``t / R - q``. With ``m`` as the witness these two give
+``product * R = a * b (mod q)``, which fixes the product because ``R`` is
+invertible mod ``q``. We split the proof this way because no solver proved
+the whole in ten minutes, while each part takes a few minutes at most.
+
+Constant time
+-------------
+
+A two-copy miter gives two copies of a unit the same public inputs and each
+copy its own secret inputs, and requires every public output of the copies to
+be equal in every cycle. Public are job descriptors and exec commands,
+handshakes of the dispatcher and the DMA, credit returns, flit headers and
+program beats. Secret are the data of ``SPAD_WR`` and ``SEED_WR`` flits, of
+key read responses and key line writes, and the contents of the scratchpad and
+key macros. These macros are replaced by models that hold nothing and read
+back any value, each copy its own, and the Montgomery multipliers by their
+valid pipeline with a free product, since the product is data only. The RAM of
+the mover's landing FIFO keeps its rows, because they hold public headers
+beside secret data. Every valid,
+ready and credit output must match always, and every header, address,
+command and job-end record that travels with a valid whenever it is asserted.
+Both copies power up alike (``zinit -all``) and every unknown value is free
+per copy (``setundef -anyseq``), so only secrets tell the copies apart. The
+first cycle is a reset and the environment is otherwise free, protocol
+violations included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Units
+     - Method
+   * - ``exec``
+     - ``apy_exec`` at ``LANES = 2`` (address generators, streams, lanes)
+     - unbounded
+   * - ``bank``
+     - ``apy_keymem_bank``
+     - unbounded
+   * - ``core``
+     - ``apy_core`` at ``LANES = 2`` with its sequencer, compute pipeline,
+       scratchpad ports, mover and key port, and ``apy_keymem_bank``
+     - bounded, depth 9 from reset
+
+The unbounded tasks run ABC's signal correspondence, which proves by
+induction that the control flops of the two copies hold equal values, and
+then PDR on what is left, which for a data-oblivious unit is nothing. The
+whole core does not reduce this way. Its target-port FIFO holds program beats
+and secret scratchpad beats in the same entries, so its entries are equal only
+for program beats and no flop-by-flop correspondence exists. The core miter
+is therefore bounded, and the simulation miter below runs it through whole
+jobs.
+
+Key isolation
+-------------
+
+One key bank sits behind the network of a single core (``apy_noc`` with
+``CORES = 1``, whose two initiators are the core and the DMA). One initiator, one
+context ``C`` (not zero) and one line ``L`` of the bank are chosen freely and
+held. Requests from the chosen initiator carry ``C``, as a core's requests carry
+the context of its job. Every other request field is free, within the credit
+rule and with the two flits of a line write back to back, and release sweeps
+start at any time.
+
+Neither the bank nor the network looks at data, which lets the proof paint
+data instead of storing it. The macros are replaced by a model whose read
+returns all ones when the line read is ``L`` and its owner at the access is
+not ``C``, and zeros otherwise. The owner is kept by the harness from the tag
+updates the bank decides, not read from the bank's tag flops, so a stale tag
+in the bank's compare shows as a failure. The property is that every response
+flit delivered to the chosen initiator carries only zeros. A cover shows
+painted data reaching the other initiator.
+
+The reset sweep of a bank takes 256 cycles, beyond the reach of a bounded
+run, so the bank starts where that sweep has ended, with every line tagged
+freely. Every such tagging can be reached by writes after the sweep. Task
+``bmc`` checks the bank behind the network to depth 8, which covers a read
+from request to delivery (seven cycles at the least) with the requests and
+sweeps that can precede it. Task ``bank`` checks the bank alone to depth 11,
+with the network's stamping of the source taken as given, for line 5 only.
+There a symbolic line costs the solver more than the depth is worth, and the
+bank treats every line alike.
+
+Network
+-------
+
+``apy_noc_plane`` is built with three inputs and two outputs, output depths 2
+and 3. Senders keep the credit rule and send the two flits of a packet back to
+back. Every flit carries its sender in its data. One sender and one output,
+chosen freely, tag two flits with sequence numbers 1 and 2. Receivers pop at
+any time, so credits return at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+   * - ``credits``
+     - every credit is held by a sender, waits in an input FIFO or is on its
+       way back, and likewise at the outputs, so no FIFO overflows
+   * - ``fifo``
+     - the input FIFO alone delivers tagged flits in order, once each, and
+       only after they entered
+   * - ``order``
+     - the tagged flits arrive in order and each once
+   * - ``sent``
+     - no tagged flit arrives before it was sent
+   * - ``route``
+     - the tagged flits arrive only at their output
+   * - ``packets``
+     - the second flit of a packet follows its first on the next cycle from
+       the same sender, and no flit carries an unknown sender
+   * - ``bound``
+     - a head flit waits at most ``2 * (INPUTS - 1)`` cycles in which its
+       output holds at least two credits
+   * - ``cover``
+     - both tagged flits arrive
+
+``order``, ``sent``, ``route``, ``packets`` and ``bound`` assume the credit
+accounting of ``credits`` and the FIFO order of ``fifo``, both proved on their
+own, because a solver that unrolls the FIFOs can neither count credits nor
+tell which entry holds which flit. Every other flit behaves as the tagged ones
+do, because the plane never looks at data, so the tags cover every pair of
+flits. With the bound and order, every flit is delivered once its receivers
+keep returning credits.
+
+The bound counts only some of the cycles a flit spends at the head of its
+input FIFO. A cycle counts when the flit is the first (or only) flit of its
+packet, is not moved on in that cycle, and its output holds at least two
+credits, enough for a two-flit packet. A cycle in which the output holds fewer
+credits does not count, whatever the flit's own length, because how many such
+cycles pass depends only on how fast the receiver pops. The counter restarts
+when the flit leaves. With three inputs the proof gives at most four counted
+cycles. At the built sizes the bound is 16 cycles on the request plane (nine
+inputs) and 46 on the response plane (24 inputs) at eight cores, which the
+network checker below counts the same way in every top-level simulation.
+
+Results
+-------
+
+The figures below come from one run of ``make formal`` on an eight-core
+machine with little other load. ``run.sh`` runs up to one task per core at
+once (``FORMAL_JOBS`` sets another number) and reports each task's wall time
+and processor time. The proofs took 19 minutes of processor time and the
+whole target four and a half minutes, so about ten minutes can be expected on
+two cores. On a machine shared with other work the wall times grow, and there
+the ``core`` task has come close to its limit of 20 minutes. Each task's limit
+is set in its ``.sby`` file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof, task
+     - Result
+     - Depth
+     - Engine
+     - Time
+     - Processor time
+   * - Montgomery, ``pipeline``
+     - pass
+     - 10, complete
+     - smtbmc, Yices
+     - 37 s
+     - 27 s
+   * - Montgomery, ``cancel``
+     - pass
+     - combinational
+     - smtbmc, Bitwuzla
+     - 53 s
+     - 36 s
+   * - Montgomery, ``result``
+     - pass
+     - combinational
+     - smtbmc, Yices
+     - 2 s
+     - 2 s
+   * - constant time, ``exec``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 32 s
+     - 25 s
+   * - constant time, ``bank``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 111 s
+     - 83 s
+   * - constant time, ``core``
+     - pass
+     - 9
+     - ABC bmc3
+     - 181 s
+     - 177 s
+   * - key isolation, ``bmc``
+     - pass
+     - 8
+     - smtbmc, Yices
+     - 84 s
+     - 60 s
+   * - key isolation, ``bank``
+     - pass
+     - 11
+     - smtbmc, Yices
+     - 101 s
+     - 71 s
+   * - key isolation, ``cover``
+     - reached at step 7
+     - 8
+     - smtbmc, Yices
+     - 57 s
+     - 43 s
+   * - network, ``credits``
+     - pass
+     - unbounded (k-induction, 4)
+     - smtbmc, Yices
+     - 3 s
+     - 2 s
+   * - network, ``fifo``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 3 s
+     - 2 s
+   * - network, ``order``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 149 s
+     - 125 s
+   * - network, ``sent``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 199 s
+     - 176 s
+   * - network, ``route``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 110 s
+     - 94 s
+   * - network, ``packets``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 129 s
+     - 115 s
+   * - network, ``bound``
+     - pass
+     - unbounded
+     - ABC pdr
+     - 62 s
+     - 54 s
+   * - network, ``cover``
+     - reached
+     - 16
+     - smtbmc, Yices
+     - 4 s
+     - 3 s
+   * - constant time, simulator
+     - pass
+     - 6,000 cycles, 4 jobs
+     -
+     - 1 s
+     -
+   * - constant time, Verilator
+     - pass
+     - 6,000 cycles, 4 jobs
+     -
+     - 26 s with its build
+     -
+
+Most of the time of the ``core`` task goes into reading the two copies of the
+core and turning them into gates, and the solver itself needs under half a
+minute. The bounded tasks say nothing past their depth, and the core miter in
+particular reaches only the start of a job. The key isolation proofs start
+after the reset sweep. The network proof covers the plane, not the routing and
+source stamping of ``apy_noc``, which the key isolation proof exercises at one
+core.
+
+Checkers in simulation
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+     - Runs in
+   * - Montgomery product
+     - ``apy_mont_mul_formal_sva``, bound to ``apy_mont_mul``
+     - every top-level test (``make top``)
+   * - network order, nothing lost or duplicated, head flit bound
+     - ``apy_noc_formal_sva``, bound to ``apy_noc_plane``
+     - every top-level test (``make top``)
+   * - key isolation
+     - ``apy_keymem_formal_sva``, bound to ``apy_keymem_bank``
+     - every top-level test (``make top``)
+   * - constant time
+     - ``apy_core_ct_sva`` in ``tb_core_ct``
+     - ``make formal``
+
+The three bound checkers are in the bind list, so every top-level test runs
+them in the simulator, and in Verilator for the builds of one and two cores.
+The Montgomery checker compares ``product * 2^WIDTH mod q`` with
+``a * b mod q``. The network checker keeps every flit in flight per source and
+output and requires each delivered flit to be the oldest of one of them, and
+counts the wait of each head flit as the ``bound`` task does. The
+key checker follows each access of a bank to its response and requires zeros
+from a read whose access missed. The constant-time checker compares the public
+outputs of two copies of a core and a key bank, which ``tb_core_ct`` runs with
+the same jobs and key requests and different random secrets.

@@ -1,0 +1,39 @@
+[tasks]
+exec
+bank
+core
+
+[options]
+exec: mode prove
+bank: mode prove
+core: mode bmc
+core: depth 9
+timeout 1200
+
+[engines]
+exec: abc scorr; pdr
+bank: abc scorr; pdr
+core: abc bmc3
+
+[script]
+# Units not named here are found by module name in rtl. Every unknown value, the macro read data
+# and the multiplier products among them, is free and free per copy.
+exec: read_slang -y rtl apy_mont_mul_free.sv apy_exec_ct_fv.sv --top apy_exec_ct_fv
+bank: read_slang -y rtl apy_ram_1rw_free.sv apy_bank_ct_fv.sv --top apy_bank_ct_fv
+core: read_slang -y rtl apy_mont_mul_free.sv apy_ram_1r1w_free.sv apy_ram_1rw_free.sv apy_core_ct_fv.sv --top apy_core_ct_fv
+setundef -anyseq
+exec: prep -top apy_exec_ct_fv
+bank: prep -top apy_bank_ct_fv
+core: prep -top apy_core_ct_fv
+# both copies power up alike, so only the secret inputs and macro contents tell them apart
+memory_map
+zinit -all
+
+[files]
+rtl ../../../rtl
+apy_mont_mul_free.sv
+apy_ram_1r1w_free.sv
+apy_ram_1rw_free.sv
+apy_core_ct_fv.sv
+apy_exec_ct_fv.sv
+apy_bank_ct_fv.sv

@@ -1,0 +1,165 @@
+// Proof harness of the Montgomery multiplier at 12 bits: the pipeline computes the algorithm of
+// the multiplier for every input, at a fixed latency
+module apy_mont_mul_fv (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  in_valid,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] a,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] b,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] q,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] qinv
+);
+
+  import apy_mont_mul_fv_pkg::*;
+
+  localparam int unsigned LATENCY = 7;
+
+  logic             out_valid;
+  logic [WIDTH-1:0] product;
+
+  apy_mont_mul #(
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .a        (a),
+      .b        (b),
+      .q        (q),
+      .qinv     (qinv),
+      .out_valid(out_valid),
+      .product  (product)
+  );
+
+  // Reset in the first cycle
+  logic first_cycle_q = 1'b1;
+
+  always_ff @(posedge clk) first_cycle_q <= 1'b0;
+
+  always_comb begin
+    if (first_cycle_q) assume (!rst_n);
+  end
+
+  // Operands of the product in flight at each stage
+  logic [LATENCY:1][WIDTH-1:0] a_q;
+  logic [LATENCY:1][WIDTH-1:0] b_q;
+  logic [LATENCY:1][WIDTH-1:0] q_q;
+  logic [LATENCY:1][WIDTH-1:0] qinv_q;
+  logic [LATENCY:1] valid_q;
+
+  always_ff @(posedge clk) begin
+    a_q <= {a_q[LATENCY-1:1], a};
+    b_q <= {b_q[LATENCY-1:1], b};
+    q_q <= {q_q[LATENCY-1:1], q};
+    qinv_q <= {qinv_q[LATENCY-1:1], qinv};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-1:1], in_valid};
+    end
+  end
+
+  // Each stage holds what the algorithm computes from the operands that entered it. The stages
+  // are checked one by one because the solver then carries each proven stage into the next.
+  montgomery_t [LATENCY:1] expected;
+
+  for (genvar k = 1; k <= LATENCY; k++) begin : g_expected
+    assign expected[k] = montgomery(a_q[k], b_q[k], q_q[k], qinv_q[k]);
+  end
+
+  always_comb begin
+    if (rst_n && !first_cycle_q) begin
+      assert (dut.valid_q == valid_q);
+      if (valid_q[1]) begin
+        assert (dut.ab_low_s1 == expected[1].ab_low);
+        assert (dut.ab_cross0_s1 == expected[1].ab_cross0);
+        assert (dut.ab_cross1_s1 == expected[1].ab_cross1);
+        assert (dut.ab_high_s1 == expected[1].ab_high);
+        assert ((dut.q_s1 == q_q[1]) && (dut.qinv_s1 == qinv_q[1]));
+      end
+      if (valid_q[2]) begin
+        assert (dut.t_low_s2 == expected[2].t_low);
+        assert (dut.t_low_copy_s2 == expected[2].t_low[HALF_W-1:0]);
+        assert (dut.qinv_copy_s2 == qinv_q[2][HALF_W-1:0]);
+        assert (dut.t_carry_s2 == expected[2].t_carry);
+        assert (dut.ab_high_s2 == expected[2].ab_high);
+        assert ((dut.q_s2 == q_q[2]) && (dut.qinv_s2 == qinv_q[2]));
+      end
+      if (valid_q[3]) begin
+        assert (dut.m_low_s3 == expected[3].m_low);
+        assert (dut.m_cross0_s3 == expected[3].m_cross0);
+        assert (dut.m_cross1_s3 == expected[3].m_cross1);
+        assert (dut.t_high_s3 == expected[3].t_high);
+        assert (dut.t_nonzero_s3 == (expected[3].t_low != '0));
+        assert (dut.q_s3 == q_q[3]);
+      end
+      if (valid_q[4]) begin
+        assert (dut.m_s4 == expected[4].m);
+        assert (dut.m_copy_s4 == expected[4].m);
+        assert (dut.q_copy_s4 == q_q[4]);
+        assert (dut.t_high_s4 == expected[4].t_high);
+        assert (dut.t_nonzero_s4 == (expected[4].t_low != '0));
+        assert (dut.q_s4 == q_q[4]);
+      end
+      if (valid_q[5]) begin
+        assert (dut.mq_low_s5 == expected[5].mq_low);
+        assert (dut.mq_cross0_s5 == expected[5].mq_cross0);
+        assert (dut.mq_cross1_s5 == expected[5].mq_cross1);
+        assert (dut.mq_high_s5 == expected[5].mq_high);
+        assert (dut.t_high_s5 == expected[5].t_high);
+        assert (dut.t_nonzero_s5 == (expected[5].t_low != '0));
+        assert (dut.q_s5 == q_q[5]);
+      end
+      if (valid_q[6]) begin
+        assert (dut.mq_carry_s6 == expected[6].mq_carry);
+        assert (dut.sum_high_s6 == expected[6].sum_high);
+        assert (dut.q_s6 == q_q[6]);
+      end
+      assert (out_valid == valid_q[LATENCY]);
+      if (out_valid) assert (product == expected[LATENCY].product);
+    end
+    cover (rst_n && out_valid);
+  end
+
+endmodule
+
+// Lemma: for operands within the contract the algorithm gives a * b * 2^-WIDTH mod q. Its own
+// m is the witness: t = a * b + m * q is a multiple of 2^WIDTH, and the product is
+// t / 2^WIDTH or that less q, and below q.
+module apy_mont_mul_result_fv (
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] a,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] b,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] q,
+    input logic [apy_mont_mul_fv_pkg::WIDTH-1:0] qinv
+);
+
+  import apy_mont_mul_fv_pkg::*;
+
+  montgomery_t             result;
+  logic        [2*WIDTH:0] t;
+  logic        [  WIDTH:0] t_high;
+
+  assign result = montgomery(a, b, q, qinv);
+  assign t = (2 * WIDTH + 1)'(split_product(a, b)) + (2 * WIDTH + 1)'(split_product(result.m, q));
+  assign t_high = t[2*WIDTH:WIDTH];
+
+  always_comb begin
+    assume (modulus_ok(q, qinv) && operands_ok(a, b, q));
+`ifdef APY_FV_ASSUME_CANCEL
+    assume (WIDTH'(t) == '0);
+`endif
+`ifdef APY_FV_CHECK_CANCEL
+    assert (WIDTH'(t) == '0);
+`endif
+`ifdef APY_FV_CHECK_RESULT
+    assert ({result.t_high, result.t_low} == split_product(a, b));
+    assert (result.product < q);
+    assert ((t_high == (WIDTH + 1)'(result.product)) ||
+            (t_high == (WIDTH + 1)'(result.product) + (WIDTH + 1)'(q)));
+`endif
+  end
+
+endmodule
