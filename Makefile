@@ -18,7 +18,7 @@ ELAB_BUILDS ?= 8:4 1:2
 UNIT_TESTS  := lane agen keybank fifo_ram
 
 # Tests also run from a random initial state of every flop
-RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2
+RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2,rst_mid_burst,dma_config_busy
 
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk

@@ -32,7 +32,7 @@ Components
      - AXI4 host memory, sparse, with random latency, backpressure, reordering
        and error ranges
    * - ``tb_write_checker``
-     - compares every write beat with the model's expected writes
+     - compares every write beat with the model's expected and optional writes
    * - ``tb_axi_sva``
      - concurrent assertions on the AXI4 manager port
    * - ``tb_axil_sva``
@@ -59,8 +59,8 @@ response is the error. Reset drops every outstanding transaction but keeps the
 memory contents, as host memory would when its interconnect is reset with the
 block.
 
-The traffic profile is chosen from the seed (``seed mod 4``) or with
-``+mem_profile=N``.
+The traffic profile is chosen from the seed (``seed mod 4``), with
+``+mem_profile=N``, or by the test through the ``TB_PROFILE`` register.
 
 .. list-table::
    :header-rows: 1
@@ -89,6 +89,25 @@ The traffic profile is chosen from the seed (``seed mod 4``) or with
 A slower burst takes up to four times the profile's longest latency plus 100
 cycles.
 
+Profile 4 gathers. Its ready signals are always high, but read data and write
+responses wait until sixteen bursts are outstanding, or until no burst has
+been issued for 64 cycles. The bursts outstanding at that point are then
+answered together, write responses in reverse or random order (drawn per
+round) and read beats interleaved at random across all of them, while bursts
+issued meanwhile wait for the next round. No seed picks it, only the
+register.
+
+A test can also hold the port. From a write to ``TB_HOLD``, the first read
+bursts and write bursts outstanding, as many of each as the register asks
+for, get no data or response, and optionally no burst of one kind gets any.
+Once the bursts outstanding reach the requested total, the port freezes:
+nothing is answered and AWREADY, WREADY and ARREADY stay low, so the count
+cannot change. The testbench logs the count and the IDs when the port
+freezes and after every register write made while it is frozen. A write to
+``TB_RELEASE`` lets everything go, each held burst becoming due within the
+given number of cycles. This is how a test places an abort or a reset at
+sixteen bursts outstanding.
+
 Write checking
 --------------
 
@@ -101,9 +120,27 @@ does any expectation still queued at the end. A beat with ``WSTRB`` all zero
 writes nothing and is not compared. The block sends such beats only for the
 bursts of an aborted job.
 
+A job that an abort or a reset cuts short may have written any part of its
+stores. The model lists those beats in ``optional_writes.txt``, in the same
+format. A beat that matches no expected write must match one of them under
+its mask and strobes, and each is used at most once. Optional beats left over
+at the end are not an error. The summary gives how many were written.
+
 Beats that land in a completion queue (taken from the ring registers that the
 script writes) are decoded and printed, which gives the completion count in the
 summary.
+
+Abort checks
+------------
+
+The test names the host ranges of the job it aborts (program, seeds and
+buffers) and, once the abort has had time to take effect, arms the ring.
+From then on the host memory fails the test when a read or write burst
+touching those ranges is issued, when a write beat with strobes lands in
+them, or when the completion of that ring is issued while a burst touching
+them is outstanding. Only the beat, AW or AR that was already valid when the
+abort was written is exempt, because AXI keeps a presented transfer
+stable.
 
 Protocol checks
 ---------------
@@ -154,6 +191,53 @@ reads until the masked value matches and fails once its cycle budget is spent.
 test, and so does a missing vector file or a ``meta.txt`` whose ``cores`` and
 ``lanes`` differ from the build.
 
+Addresses from 0x10000 up are testbench registers, reached by the same
+``W``, ``R`` and ``P`` commands. They never reach the block, and a write
+takes no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Meaning
+   * - 0x10000
+     - ``TB_PROFILE``
+     - write: host memory traffic profile from now on (0 to 4)
+   * - 0x10004
+     - ``TB_HOLD``
+     - write: [7:0] bursts outstanding at which the port freezes (1 to 16),
+       [15:8] read bursts held, [23:16] write bursts held, [24] hold all
+       read data, [25] hold all write responses
+   * - 0x10008
+     - ``TB_PORT``
+     - read: [0] frozen, [1] holding, [15:8] read bursts outstanding,
+       [23:16] write bursts outstanding
+   * - 0x1000C
+     - ``TB_PAIR_ADDRESS``
+     - write: [31] armed, [11:0] register that the next block write reads in
+       the same cycle
+   * - 0x10010
+     - ``TB_PAIR_DATA``
+     - read: the value that paired read returned
+   * - 0x10014
+     - ``TB_RELEASE``
+     - write: release the port, held bursts due within [15:0] cycles
+   * - 0x10020 to 0x1002C
+     - ``TB_WATCH_LOW``, ``TB_WATCH_HIGH``
+     - write: first and last byte of a watched range, low and high words
+   * - 0x10030
+     - ``TB_WATCH_ADD``
+     - write: add the range to ring [2:0]'s job
+   * - 0x10034
+     - ``TB_WATCH_ARM``
+     - write: [8] set, arm the abort checks of ring [2:0]
+
+A paired read starts together with the write, and both count as the first
+access after a reset when they follow ``X``, so a test can place a write and
+a read in the first cycle out of reset. A reset clears the hold, the pair and
+the watched ranges.
+
 Running
 -------
 
@@ -199,6 +283,7 @@ buffer shows up only through the data it writes. It does not model an
 interconnect that splits or merges bursts. Write data is accepted ahead of its
 AW, as AXI allows, and held until the AW arrives. Host software in the script
 cannot write memory while a test runs, so the memory image changes only through
-the block's own writes. Abort is not in the model's vectors yet. Its zero-strobe
-beats are accepted, but nothing checks which beats of an aborted job are
-written.
+the block's own writes. Which beats of an aborted job are written is checked
+only against the model's optional writes and the abort checks above, so the
+abort's own latency is not measured, and the tests give it a few hundred
+cycles with the port frozen before they arm the checks.

@@ -9,7 +9,7 @@ import sys
 MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
 REPO_DIR = os.path.dirname(os.path.dirname(MODEL_DIR))
 CASES_DIR = os.path.join(REPO_DIR, "dv", "tests", "cases")
-VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "errors.txt", "meta.txt",
+VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "optional_writes.txt", "errors.txt", "meta.txt",
                 "model_log.txt")
 
 sys.dont_write_bytecode = True

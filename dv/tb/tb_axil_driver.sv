@@ -160,16 +160,23 @@ module tb_axil_driver (
     int unsigned address_delay;
     int unsigned data_delay;
     int unsigned ready_delay;
-    int unsigned edges;
     bit first;
-    bit address_ok;
-    bit data_ok;
 
     // AW and W with their own delays
     first = take_first();
     address_delay = first ? 1 : pick_delay();
     data_delay = first ? 1 : pick_delay();
     ready_delay = random.percent(70) ? 0 : random.range(1, 6);
+    write_body(address, data, first, address_delay, data_delay, ready_delay);
+  endtask
+
+  task automatic write_body(input logic [11:0] address, input logic [31:0] data, input bit first,
+                            input int unsigned address_delay, input int unsigned data_delay,
+                            input int unsigned ready_delay);
+    int unsigned edges;
+    bit address_ok;
+    bit data_ok;
+
     fork
       address_phase(1'b1, address, address_delay, first, address_ok);
       data_phase(data, data_delay, first, data_ok);
@@ -210,14 +217,44 @@ module tb_axil_driver (
   task automatic read(input logic [11:0] address, output logic [31:0] data);
     int unsigned address_delay;
     int unsigned ready_delay;
-    int unsigned edges;
     bit first;
-    bit address_ok;
 
-    data = 'x;
     first = take_first();
     address_delay = first ? 1 : pick_delay();
     ready_delay = random.percent(70) ? 0 : random.range(1, 6);
+    read_body(address, first, address_delay, ready_delay, data);
+  endtask
+
+  // A write and a read started in the same cycle. Both count as the first
+  // access after reset when the pair is.
+  task automatic write_and_read(input logic [11:0] write_address, input logic [31:0] write_data,
+                                input logic [11:0] read_address, output logic [31:0] read_data);
+    int unsigned address_delay;
+    int unsigned data_delay;
+    int unsigned write_ready_delay;
+    int unsigned read_ready_delay;
+    logic [31:0] value;
+    bit first;
+
+    first = take_first();
+    address_delay = first ? 1 : pick_delay();
+    data_delay = first ? 1 : pick_delay();
+    write_ready_delay = random.percent(70) ? 0 : random.range(1, 6);
+    read_ready_delay = random.percent(70) ? 0 : random.range(1, 6);
+    fork
+      write_body(write_address, write_data, first, address_delay, data_delay, write_ready_delay);
+      read_body(read_address, first, address_delay, read_ready_delay, value);
+    join
+    read_data = value;
+  endtask
+
+  task automatic read_body(input logic [11:0] address, input bit first,
+                           input int unsigned address_delay, input int unsigned ready_delay,
+                           output logic [31:0] data);
+    int unsigned edges;
+    bit address_ok;
+
+    data = 'x;
     address_phase(1'b0, address, address_delay, first, address_ok);
     if (!address_ok) begin
       return;

@@ -38,27 +38,40 @@ module tb_host_mem (
     int unsigned     beats;
     int unsigned     sent;
     longint unsigned due;
+    bit              pinned;
   } read_burst_t;
 
   typedef struct {
+    int unsigned serial;
     logic [3:0]  id;
     logic [63:0] address;
     int unsigned beats;
     int unsigned received;
     logic [1:0]  resp;
+    bit          pinned;
   } write_burst_t;
 
   typedef struct {
     logic [255:0] data;
     logic [31:0]  strobe;
+    bit           presented;
   } write_beat_t;
 
   typedef struct {
     int unsigned     serial;
     logic [3:0]      id;
+    logic [63:0]     address;
+    int unsigned     beats;
     logic [1:0]      resp;
     longint unsigned due;
+    bit              pinned;
   } write_resp_t;
+
+  // Gather profile: responses wait until this many bursts are outstanding,
+  // or until no burst has been issued for GATHER_IDLE cycles
+  localparam int unsigned PROFILE_GATHER = 4;
+  localparam int unsigned GATHER_COUNT = AXI_IDS;
+  localparam int unsigned GATHER_IDLE = 64;
 
   // Sparse memory, one entry per 32-byte beat
   logic [255:0] memory[logic [63:0]];
@@ -93,6 +106,34 @@ module tb_host_mem (
   int unsigned stall_pct;
   int unsigned stall_left[3];
 
+  // Gather rounds: bursts up to released_serial may be answered
+  int unsigned released_serial;
+  int unsigned gather_idle;
+  int unsigned gather_rounds;
+  bit gather_reverse;
+
+  // Hold and freeze under script control
+  bit holding;
+  bit holding_reads;
+  bit holding_writes;
+  bit frozen;
+  int unsigned hold_total;
+  int unsigned hold_reads;
+  int unsigned hold_writes;
+
+  // Host ranges of jobs being cut short, per ring, and rings whose checks are armed
+  logic [63:0] watch_low[$];
+  logic [63:0] watch_high[$];
+  int unsigned watch_ring[$];
+  bit watch_armed[RINGS];
+
+  // AXI keeps a presented beat or address stable, so a W beat already valid
+  // when an abort is written may still carry its strobes, and an AW or AR
+  // already valid still goes out
+  bit w_presented_at_abort;
+  bit aw_presented_at_abort;
+  bit ar_presented_at_abort;
+
   initial begin
     longint unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -102,6 +143,26 @@ module tb_host_mem (
     if (!$value$plusargs("mem_profile=%d", profile)) begin
       profile = int'(seed % 4);
     end
+    apply_profile(profile);
+    foreach (stall_left[i]) begin
+      stall_left[i] = 0;
+    end
+    next_serial = 1;
+    read_last_serial = 0;
+    local_cycle = 0;
+    released_serial = 0;
+    gather_idle = 0;
+    gather_rounds = 0;
+    gather_reverse = 1'b0;
+    holding = 1'b0;
+    frozen = 1'b0;
+    foreach (watch_armed[ring]) begin
+      watch_armed[ring] = 1'b0;
+    end
+  end
+
+  function automatic void apply_profile(input int unsigned number);
+    profile = number;
     case (profile)
       0: begin
         aw_ready_pct = 100;
@@ -136,6 +197,17 @@ module tb_host_mem (
         slow_pct = 5;
         stall_pct = 0;
       end
+      PROFILE_GATHER: begin
+        aw_ready_pct = 100;
+        w_ready_pct = 100;
+        ar_ready_pct = 100;
+        r_gap_pct = 0;
+        b_gap_pct = 0;
+        latency_min = 0;
+        latency_max = 0;
+        slow_pct = 0;
+        stall_pct = 0;
+      end
       default: begin
         aw_ready_pct = 90;
         w_ready_pct = 90;
@@ -148,13 +220,7 @@ module tb_host_mem (
         stall_pct = 1;
       end
     endcase
-    foreach (stall_left[i]) begin
-      stall_left[i] = 0;
-    end
-    next_serial = 1;
-    read_last_serial = 0;
-    local_cycle = 0;
-  end
+  endfunction
 
   // Loading
 
@@ -288,6 +354,9 @@ module tb_host_mem (
       beat = write_beats.pop_front();
       address = writes[0].address + 64'(BEAT_BYTES * writes[0].received);
       resp = beat_resp(address);
+      if (beat.strobe != '0 && !beat.presented) begin
+        check_watched_store(address);
+      end
       if (resp != RESP_OKAY) begin
         error_beats++;
         if (writes[0].resp == RESP_OKAY) begin
@@ -298,9 +367,10 @@ module tb_host_mem (
       end
       writes[0].received++;
       if (writes[0].received == writes[0].beats) begin
-        responses.push_back('{serial: next_serial, id: writes[0].id, resp: writes[0].resp,
-                            due: local_cycle + 64'(latency())});
-        next_serial++;
+        responses.push_back('{serial: writes[0].serial, id: writes[0].id,
+                            address: writes[0].address, beats: writes[0].beats,
+                            resp: writes[0].resp, due: local_cycle + 64'(latency()),
+                            pinned: writes[0].pinned});
         void'(writes.pop_front());
       end
     end
@@ -312,7 +382,7 @@ module tb_host_mem (
     logic [63:0] address;
     logic [1:0] resp;
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= local_cycle) begin
+      if (reads[i].due <= local_cycle && released(reads[i].serial) && !reads[i].pinned) begin
         ready.push_back(i);
       end
     end
@@ -337,14 +407,25 @@ module tb_host_mem (
     int unsigned ready[$];
     int unsigned pick;
     for (int i = 0; i < responses.size(); i++) begin
-      if (responses[i].due <= local_cycle) begin
+      if (responses[i].due <= local_cycle && released(
+              responses[i].serial
+          ) && !responses[i].pinned) begin
         ready.push_back(i);
       end
     end
     if (ready.size() == 0) begin
       return;
     end
-    pick = ready[random.range(0, ready.size()-1)];
+    if (profile == PROFILE_GATHER && gather_reverse) begin
+      pick = ready[0];
+      foreach (ready[i]) begin
+        if (responses[ready[i]].serial > responses[pick].serial) begin
+          pick = ready[i];
+        end
+      end
+    end else begin
+      pick = ready[random.range(0, ready.size()-1)];
+    end
     m_axi_bvalid <= 1'b1;
     m_axi_bid <= responses[pick].id;
     m_axi_bresp <= responses[pick].resp;
@@ -379,6 +460,296 @@ module tb_host_mem (
     end
   endfunction
 
+  // Outstanding bursts as the manager port sees them: AR to last R, AW to B
+  function automatic int unsigned outstanding_reads();
+    return reads.size();
+  endfunction
+
+  function automatic int unsigned outstanding_writes();
+    return writes.size() + responses.size();
+  endfunction
+
+  function automatic string describe_outstanding();
+    string read_ids;
+    string write_ids;
+    read_ids  = "";
+    write_ids = "";
+    foreach (reads[i]) begin
+      read_ids = {read_ids, $sformatf(" %0d", reads[i].id)};
+    end
+    foreach (writes[i]) begin
+      write_ids = {write_ids, $sformatf(" %0d", writes[i].id)};
+    end
+    foreach (responses[i]) begin
+      write_ids = {write_ids, $sformatf(" %0d", responses[i].id)};
+    end
+    return $sformatf(
+        "%0d bursts outstanding (reads %0d, IDs%s; writes %0d, IDs%s)",
+        outstanding_reads() + outstanding_writes(),
+        outstanding_reads(),
+        read_ids,
+        outstanding_writes(),
+        write_ids
+    );
+  endfunction
+
+  // Gather rounds
+  function automatic bit released(input int unsigned serial);
+    return profile != PROFILE_GATHER || holding || serial <= released_serial;
+  endfunction
+
+  function automatic bit round_open();
+    foreach (reads[i]) begin
+      if (reads[i].serial <= released_serial) begin
+        return 1'b1;
+      end
+    end
+    foreach (writes[i]) begin
+      if (writes[i].serial <= released_serial) begin
+        return 1'b1;
+      end
+    end
+    foreach (responses[i]) begin
+      if (responses[i].serial <= released_serial) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void gather();
+    int unsigned total;
+    total = outstanding_reads() + outstanding_writes();
+    if (round_open() || total == 0) begin
+      return;
+    end
+    if (total >= GATHER_COUNT || gather_idle >= GATHER_IDLE) begin
+      released_serial = next_serial - 1;
+      gather_reverse  = random.percent(50);
+      gather_rounds++;
+      if (verbose) begin
+        note($sformatf(
+             "host memory: gather round %0d answers %0d bursts in %s order",
+             gather_rounds,
+             total,
+             gather_reverse ? "reverse" : "random"
+             ));
+      end
+    end
+  endfunction
+
+  // Hold and freeze
+  function automatic void hold_responses(input int unsigned total, input int unsigned min_reads,
+                                         input int unsigned min_writes, input bit with_reads,
+                                         input bit with_writes);
+    holding = 1'b1;
+    holding_reads = with_reads;
+    holding_writes = with_writes;
+    frozen = 1'b0;
+    hold_total = total;
+    hold_reads = min_reads;
+    hold_writes = min_writes;
+    note($sformatf(
+         "host memory: holding %0d reads, %0d writes%s%s until %0d bursts are outstanding",
+         min_reads,
+         min_writes,
+         with_reads ? ", all read data" : "",
+         with_writes ? ", all write responses" : "",
+         total
+         ));
+  endfunction
+
+  // The first bursts seen while holding are pinned until enough of each kind are
+  function automatic void pin();
+    int unsigned reads_pinned;
+    int unsigned writes_pinned;
+    reads_pinned  = 0;
+    writes_pinned = 0;
+    foreach (reads[i]) begin
+      reads_pinned += reads[i].pinned;
+    end
+    foreach (writes[i]) begin
+      writes_pinned += writes[i].pinned;
+    end
+    foreach (responses[i]) begin
+      writes_pinned += responses[i].pinned;
+    end
+    foreach (reads[i]) begin
+      if (reads_pinned < hold_reads && !reads[i].pinned) begin
+        reads[i].pinned = 1'b1;
+        reads_pinned++;
+      end
+    end
+    foreach (writes[i]) begin
+      if (writes_pinned < hold_writes && !writes[i].pinned) begin
+        writes[i].pinned = 1'b1;
+        writes_pinned++;
+      end
+    end
+    foreach (responses[i]) begin
+      if (writes_pinned < hold_writes && !responses[i].pinned) begin
+        responses[i].pinned = 1'b1;
+        writes_pinned++;
+      end
+    end
+  endfunction
+
+  function automatic void check_freeze();
+    if (!holding || frozen) begin
+      return;
+    end
+    pin();
+    if (outstanding_reads() + outstanding_writes() >= hold_total &&
+        outstanding_reads() >= hold_reads && outstanding_writes() >= hold_writes) begin
+      frozen = 1'b1;
+      note({"host memory: port frozen with ", describe_outstanding()});
+    end
+  endfunction
+
+  function automatic void unpin();
+    foreach (reads[i]) begin
+      reads[i].pinned = 1'b0;
+    end
+    foreach (writes[i]) begin
+      writes[i].pinned = 1'b0;
+    end
+    foreach (responses[i]) begin
+      responses[i].pinned = 1'b0;
+    end
+  endfunction
+
+  // Held transactions are answered within spread cycles, in random order
+  function automatic void release_held(input int unsigned spread);
+    note({"host memory: port released with ", describe_outstanding()});
+    unpin();
+    holding = 1'b0;
+    holding_reads = 1'b0;
+    holding_writes = 1'b0;
+    frozen = 1'b0;
+    foreach (reads[i]) begin
+      reads[i].due = local_cycle + 64'(random.range(0, spread));
+    end
+    foreach (responses[i]) begin
+      responses[i].due = local_cycle + 64'(random.range(0, spread));
+    end
+    released_serial = next_serial - 1;
+  endfunction
+
+  // Watched jobs
+  function automatic void watch_add(input int unsigned ring, input logic [63:0] low,
+                                    input logic [63:0] high);
+    watch_low.push_back(low);
+    watch_high.push_back(high);
+    watch_ring.push_back(ring);
+  endfunction
+
+  function automatic void watch_arm(input int unsigned ring);
+    watch_armed[ring] = 1'b1;
+    note($sformatf("host memory: ring %0d armed, %s", ring, describe_outstanding()));
+  endfunction
+
+  function automatic bit watched(input int unsigned ring, input logic [63:0] address,
+                                 input int unsigned beats);
+    logic [63:0] last;
+    last = address + 64'(beats * BEAT_BYTES - 1);
+    foreach (watch_low[i]) begin
+      if (watch_ring[i] == ring && address <= watch_high[i] && last >= watch_low[i]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An armed ring's job may not start a burst
+  function automatic void check_watched_burst(input bit write, input logic [3:0] id,
+                                              input logic [63:0] address, input int unsigned beats);
+    foreach (watch_armed[ring]) begin
+      if (watch_armed[ring] && watched(ring, address, beats)) begin
+        fail($sformatf(
+             "%s burst ID %0d at 0x%016x of ring %0d's aborted job issued after the abort",
+             write ? "write" : "read",
+             id,
+             address,
+             ring
+             ));
+      end
+    end
+  endfunction
+
+  // Nor store a byte
+  function automatic void check_watched_store(input logic [63:0] address);
+    foreach (watch_armed[ring]) begin
+      if (watch_armed[ring] && watched(ring, address, 1)) begin
+        fail($sformatf(
+             "write beat at 0x%016x of ring %0d's aborted job has strobes after the abort",
+             address,
+             ring
+             ));
+      end
+    end
+  endfunction
+
+  // Nor end before its bursts: its completion waits for their last responses
+  function automatic void check_completion_order(input logic [63:0] address);
+    logic [63:0] span;
+    foreach (watch_armed[ring]) begin
+      span = 64'(BEAT_BYTES) << ring_size[ring];
+      if (!watch_armed[ring] || ring_size[ring] == 0 || address < ring_cq_base[ring] ||
+          address >= ring_cq_base[ring] + span) begin
+        continue;
+      end
+      foreach (reads[i]) begin
+        if (watched(ring, reads[i].address, reads[i].beats)) begin
+          fail($sformatf(
+               "completion of ring %0d issued while read ID %0d of its job is outstanding",
+               ring,
+               reads[i].id
+               ));
+        end
+      end
+      foreach (writes[i]) begin
+        if (watched(ring, writes[i].address, writes[i].beats)) begin
+          fail($sformatf(
+               "completion of ring %0d issued while write ID %0d of its job is outstanding",
+               ring,
+               writes[i].id
+               ));
+        end
+      end
+      foreach (responses[i]) begin
+        if (watched(ring, responses[i].address, responses[i].beats)) begin
+          fail($sformatf(
+               "completion of ring %0d issued before the write response of ID %0d of its job",
+               ring,
+               responses[i].id
+               ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void note_abort();
+    w_presented_at_abort  = m_axi_wvalid;
+    aw_presented_at_abort = m_axi_awvalid;
+    ar_presented_at_abort = m_axi_arvalid;
+  endfunction
+
+  function automatic void clear_controls();
+    w_presented_at_abort = 1'b0;
+    aw_presented_at_abort = 1'b0;
+    ar_presented_at_abort = 1'b0;
+    holding = 1'b0;
+    holding_reads = 1'b0;
+    holding_writes = 1'b0;
+    frozen = 1'b0;
+    watch_low.delete();
+    watch_high.delete();
+    watch_ring.delete();
+    foreach (watch_armed[ring]) begin
+      watch_armed[ring] = 1'b0;
+    end
+  endfunction
+
   // Channels
   //
   // Outstanding transactions are dropped at reset but memory contents stay,
@@ -390,6 +761,9 @@ module tb_host_mem (
       write_beats.delete();
       responses.delete();
       read_last_serial = 0;
+      released_serial = next_serial - 1;
+      gather_idle = 0;
+      clear_controls();
       m_axi_awready <= 1'b0;
       m_axi_wready <= 1'b0;
       m_axi_arready <= 1'b0;
@@ -405,17 +779,33 @@ module tb_host_mem (
       local_cycle++;
 
       // Handshakes of this edge
+      gather_idle++;
       if (m_axi_awvalid && m_axi_awready) begin
-        writes.push_back('{id: m_axi_awid, address: m_axi_awaddr, beats: int'(m_axi_awlen) + 1,
-                         received: 0, resp: RESP_OKAY});
+        if (!aw_presented_at_abort) begin
+          check_watched_burst(1'b1, m_axi_awid, m_axi_awaddr, int'(m_axi_awlen) + 1);
+        end
+        aw_presented_at_abort = 1'b0;
+        check_completion_order(m_axi_awaddr);
+        writes.push_back('{serial: next_serial, id: m_axi_awid, address: m_axi_awaddr,
+                         beats: int'(m_axi_awlen) + 1, received: 0, resp: RESP_OKAY,
+                         pinned: 1'b0});
+        next_serial++;
+        gather_idle = 0;
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        write_beats.push_back('{data: m_axi_wdata, strobe: m_axi_wstrb});
+        write_beats.push_back('{data: m_axi_wdata, strobe: m_axi_wstrb,
+                              presented: w_presented_at_abort});
+        w_presented_at_abort = 1'b0;
       end
       if (m_axi_arvalid && m_axi_arready) begin
+        if (!ar_presented_at_abort) begin
+          check_watched_burst(1'b0, m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1);
+        end
+        ar_presented_at_abort = 1'b0;
+        gather_idle = 0;
         reads.push_back('{serial: next_serial, id: m_axi_arid, address: m_axi_araddr,
-                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(latency())
-                        });
+                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(latency()),
+                        pinned: 1'b0});
         next_serial++;
       end
       if (m_axi_rvalid && m_axi_rready) begin
@@ -425,11 +815,15 @@ module tb_host_mem (
         retire_response();
       end
       take_write_beats();
+      check_freeze();
+      if (profile == PROFILE_GATHER && !holding) begin
+        gather();
+      end
 
       // Read data, one beat of any ready burst
       if (!m_axi_rvalid || m_axi_rready) begin
         m_axi_rvalid <= 1'b0;
-        if (!random.percent(r_gap_pct)) begin
+        if (!random.percent(r_gap_pct) && !frozen && !(holding && holding_reads)) begin
           show_read();
         end
       end
@@ -437,14 +831,14 @@ module tb_host_mem (
       // Write responses in any order
       if (!m_axi_bvalid || m_axi_bready) begin
         m_axi_bvalid <= 1'b0;
-        if (!random.percent(b_gap_pct)) begin
+        if (!random.percent(b_gap_pct) && !frozen && !(holding && holding_writes)) begin
           show_response();
         end
       end
 
-      m_axi_awready <= ready_now(0, aw_ready_pct);
-      m_axi_wready  <= ready_now(1, w_ready_pct);
-      m_axi_arready <= ready_now(2, ar_ready_pct);
+      m_axi_awready <= ready_now(0, aw_ready_pct) && !frozen;
+      m_axi_wready  <= ready_now(1, w_ready_pct) && !frozen;
+      m_axi_arready <= ready_now(2, ar_ready_pct) && !frozen;
     end
   end
 

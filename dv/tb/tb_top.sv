@@ -21,6 +21,23 @@ module tb_top;
   localparam logic [11:0] RING_SIZE = 12'h10;
   localparam logic [11:0] RING_CONTEXT = 12'h14;
   localparam logic [11:0] RING_CONTROL = 12'h18;
+  localparam logic [31:0] CONTROL_ABORT = 32'h2;
+
+  // Testbench registers, above the block's map
+  localparam logic [31:0] TB_REGISTER_BASE = 32'h1_0000;
+  localparam logic [31:0] TB_REGISTER_END = 32'h1_00ff;
+  localparam logic [31:0] TB_PROFILE = 32'h1_0000;
+  localparam logic [31:0] TB_HOLD = 32'h1_0004;
+  localparam logic [31:0] TB_PORT = 32'h1_0008;
+  localparam logic [31:0] TB_RELEASE = 32'h1_0014;
+  localparam logic [31:0] TB_PAIR_ADDRESS = 32'h1_000c;
+  localparam logic [31:0] TB_PAIR_DATA = 32'h1_0010;
+  localparam logic [31:0] TB_WATCH_LOW_LO = 32'h1_0020;
+  localparam logic [31:0] TB_WATCH_LOW_HI = 32'h1_0024;
+  localparam logic [31:0] TB_WATCH_HIGH_LO = 32'h1_0028;
+  localparam logic [31:0] TB_WATCH_HIGH_HI = 32'h1_002c;
+  localparam logic [31:0] TB_WATCH_ADD = 32'h1_0030;
+  localparam logic [31:0] TB_WATCH_ARM = 32'h1_0034;
 
   logic clk;
   logic rst_n;
@@ -325,6 +342,13 @@ module tb_top;
         "tb: cycles %0d, writes checked %0d (%0d without strobes), completions %0d, read beats %0d (%0d interleaved), error beats %0d, register accesses %0d",
         cycle_count, writes_checked, writes_null, completions_seen, read_beats, interleaved_beats,
         error_beats, u_axil.accesses);
+    if (u_check.optional_total != 0) begin
+      $display("tb: optional writes seen %0d of %0d", u_check.optional_seen,
+               u_check.optional_total);
+    end
+    if (u_mem.gather_rounds != 0) begin
+      $display("tb: host memory gather rounds %0d", u_mem.gather_rounds);
+    end
     if (passed) begin
       $display("TEST %s PASS", test_name);
     end else begin
@@ -430,6 +454,13 @@ module tb_top;
   // copy follows the enable rules but cannot see IDLE, which is enough here.
   logic [7:0] ring_context[RINGS];
 
+  // Testbench register state
+  bit pair_armed;
+  logic [11:0] pair_address;
+  logic [31:0] pair_data;
+  logic [63:0] watch_low;
+  logic [63:0] watch_high;
+
   function automatic void follow_ring_write(input logic [11:0] address, input logic [31:0] data);
     int unsigned ring;
     logic [11:0] offset;
@@ -463,6 +494,7 @@ module tb_top;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    pair_armed = 1'b0;
     foreach (ring_enabled[ring]) begin
       ring_enabled[ring] = 1'b0;
       ring_cq_base[ring] = '0;
@@ -470,6 +502,119 @@ module tb_top;
       ring_context[ring] = '0;
     end
     u_axil.arm_first_access();
+  endtask
+
+  // Testbench registers
+  function automatic bit is_tb_register(input logic [255:0] address);
+    return address >= 256'(TB_REGISTER_BASE) && address <= 256'(TB_REGISTER_END);
+  endfunction
+
+  function automatic bit tb_register_write(input logic [31:0] address, input logic [31:0] data);
+    case (address)
+      TB_PROFILE: begin
+        if (data > 32'd4) begin
+          return 1'b0;
+        end
+        u_mem.apply_profile(int'(data));
+        note($sformatf("host memory: profile %0d", data));
+      end
+      TB_HOLD: begin
+        if (data[7:0] == 0 || data[7:0] > AXI_IDS || data[31:26] != 0) begin
+          return 1'b0;
+        end
+        u_mem.hold_responses(int'(data[7:0]), int'(data[15:8]), int'(data[23:16]), data[24],
+                             data[25]);
+      end
+      TB_RELEASE: u_mem.release_held(int'(data[15:0]));
+      TB_PAIR_ADDRESS: begin
+        pair_armed   = data[31];
+        pair_address = data[11:0];
+      end
+      TB_WATCH_LOW_LO: watch_low[31:0] = data;
+      TB_WATCH_LOW_HI: watch_low[63:32] = data;
+      TB_WATCH_HIGH_LO: watch_high[31:0] = data;
+      TB_WATCH_HIGH_HI: watch_high[63:32] = data;
+      TB_WATCH_ADD: begin
+        if (data >= RINGS || watch_high < watch_low) begin
+          return 1'b0;
+        end
+        u_mem.watch_add(int'(data), watch_low, watch_high);
+      end
+      TB_WATCH_ARM: begin
+        if (data[7:0] >= RINGS || !data[8]) begin
+          return 1'b0;
+        end
+        u_mem.watch_arm(int'(data[7:0]));
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic bit tb_register_read(input logic [31:0] address, input bit quiet,
+                                          output logic [31:0] data);
+    data = '0;
+    case (address)
+      TB_PORT: begin
+        data = {
+          8'd0,
+          8'(u_mem.outstanding_writes()),
+          8'(u_mem.outstanding_reads()),
+          6'd0,
+          u_mem.holding,
+          u_mem.frozen
+        };
+        if (!quiet) begin
+          note({"host memory: ", u_mem.describe_outstanding()});
+        end
+      end
+      TB_PAIR_DATA: data = pair_data;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // A register write, with the paired read when one is armed
+  task automatic block_write(input logic [11:0] address, input logic [31:0] data);
+    if (pair_armed) begin
+      pair_armed = 1'b0;
+      u_axil.write_and_read(address, data, pair_address, pair_data);
+      note($sformatf(
+           "register write 0x%03x = 0x%08x with a read of 0x%03x = 0x%08x",
+           address,
+           data,
+           pair_address,
+           pair_data
+           ));
+    end else begin
+      u_axil.write(address, data);
+    end
+    if (is_ring_control(address) && (data & CONTROL_ABORT) != 0) begin
+      u_mem.note_abort();
+    end
+    if (u_mem.frozen || (is_ring_control(address) && (data & CONTROL_ABORT) != 0)) begin
+      note(
+          $sformatf(
+          "register write 0x%03x = 0x%08x done with %s", address, data, u_mem.describe_outstanding()
+          ));
+    end
+  endtask
+
+  function automatic bit is_ring_control(input logic [11:0] address);
+    return int'(address) >= int'(RING_BASE) && int'(address) < int'(RING_BASE) + RINGS * int'(RING_STRIDE)
+        && 12'((int'(address) - int'(RING_BASE)) % int'(RING_STRIDE)) == RING_CONTROL;
+  endfunction
+
+  // A read of a block or testbench register; a testbench read takes one cycle
+  task automatic script_read(input logic [255:0] address, input bit quiet,
+                             output logic [31:0] value, output bit ok);
+    ok = 1'b1;
+    if (is_tb_register(address)) begin
+      ok = tb_register_read(address[31:0], quiet, value);
+      @(posedge clk);
+    end else begin
+      u_axil.read(address[11:0], value);
+    end
   endtask
 
   task automatic run_script(input string path);
@@ -485,6 +630,7 @@ module tb_top;
     longint unsigned start;
     logic [31:0] value;
     bit ok;
+    bit known;
 
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -507,10 +653,14 @@ module tb_top;
                   words[1], address
               ) && parse_hex(
                   words[2], data
-              ) && address < 256'h1000 && data[255:32] == 0) begin
-            ok = 1'b1;
-            u_axil.write(address[11:0], data[31:0]);
-            follow_ring_write(address[11:0], data[31:0]);
+              ) && data[255:32] == 0) begin
+            if (is_tb_register(address)) begin
+              ok = tb_register_write(address[31:0], data[31:0]);
+            end else if (address < 256'h1000) begin
+              ok = 1'b1;
+              block_write(address[11:0], data[31:0]);
+              follow_ring_write(address[11:0], data[31:0]);
+            end
           end
         end
         "R": begin
@@ -520,10 +670,11 @@ module tb_top;
                   words[2], expect_value
               ) && parse_hex(
                   words[3], mask
-              ) && address < 256'h1000 && expect_value[255:32] == 0 && mask[255:32] == 0) begin
-            ok = 1'b1;
-            u_axil.read(address[11:0], value);
-            if ((value & mask[31:0]) !== expect_value[31:0]) begin
+              ) && (address < 256'h1000 || is_tb_register(
+                  address
+              )) && expect_value[255:32] == 0 && mask[255:32] == 0) begin
+            script_read(address, 1'b0, value, ok);
+            if (ok && (value & mask[31:0]) !== expect_value[31:0]) begin
               fail($sformatf(
                    "regs.txt line %0d: read 0x%03x = 0x%08x, expected 0x%08x under mask 0x%08x",
                    number,
@@ -544,12 +695,15 @@ module tb_top;
                   words[3], mask
               ) && parse_dec(
                   words[4], count
-              ) && address < 256'h1000 && expect_value[255:32] == 0 && mask[255:32] == 0) begin
+              ) && (address < 256'h1000 || is_tb_register(
+                  address
+              )) && expect_value[255:32] == 0 && mask[255:32] == 0) begin
             ok = 1'b1;
             start = cycle_count;
-            while (1) begin
-              u_axil.read(address[11:0], value);
-              if ((value & mask[31:0]) === expect_value[31:0] || stopping()) begin
+            while (ok) begin
+              script_read(address, 1'b1, value, known);
+              ok = known;
+              if (!ok || (value & mask[31:0]) === expect_value[31:0] || stopping()) begin
                 break;
               end
               if (cycle_count - start > count) begin
@@ -605,6 +759,11 @@ module tb_top;
     rst_n = 1'b1;
     finished = 1'b0;
     max_cycles = 0;
+    pair_armed = 1'b0;
+    pair_address = '0;
+    pair_data = '0;
+    watch_low = '0;
+    watch_high = '0;
     foreach (ring_enabled[ring]) begin
       ring_enabled[ring] = 1'b0;
       ring_cq_base[ring] = '0;

@@ -36,14 +36,26 @@ module tb_write_checker (
   expect_t expected[logic [63:0]][$];
   int unsigned expected_total;
 
+  // Beats of jobs cut short by abort or reset, each written at most once
+  expect_t optional[logic [63:0]][$];
+  int unsigned optional_total;
+  int unsigned optional_seen;
+
   burst_t bursts[$];
   beat_t beats[$];
 
   initial begin
     expected_total = 0;
+    optional_total = 0;
+    optional_seen  = 0;
   end
 
   function automatic bit load(input string folder);
+    return load_file(folder, "expect_writes.txt", 1'b0) &&
+        load_file(folder, "optional_writes.txt", 1'b1);
+  endfunction
+
+  function automatic bit load_file(input string folder, input string name, input bit is_optional);
     int file;
     int number;
     string line;
@@ -52,9 +64,9 @@ module tb_write_checker (
     logic [255:0] data;
     logic [255:0] mask;
 
-    file = $fopen({folder, "/expect_writes.txt"}, "r");
+    file = $fopen({folder, "/", name}, "r");
     if (file == 0) begin
-      fail({"cannot open ", folder, "/expect_writes.txt"});
+      fail({"cannot open ", folder, "/", name});
       return 1'b0;
     end
     number = 0;
@@ -73,16 +85,51 @@ module tb_write_checker (
           ) || !parse_hex(
               words[2], mask
           ) || address[4:0] != 0 || address[255:64] != 0) begin
-        fail($sformatf("expect_writes.txt line %0d not understood: %s", number, line));
+        fail($sformatf("%s line %0d not understood: %s", name, number, line));
         $fclose(file);
         return 1'b0;
       end
-      expected[address[63:0]].push_back('{data: data, mask: mask, line: number});
-      expected_total++;
+      if (is_optional) begin
+        optional[address[63:0]].push_back('{data: data, mask: mask, line: number});
+        optional_total++;
+      end else begin
+        expected[address[63:0]].push_back('{data: data, mask: mask, line: number});
+        expected_total++;
+      end
     end
     $fclose(file);
-    note($sformatf("expected writes: %0d beats at %0d addresses", expected_total, expected.num()));
+    if (is_optional) begin
+      note($sformatf("optional writes: %0d beats at %0d addresses", optional_total, optional.num()
+           ));
+    end else begin
+      note($sformatf("expected writes: %0d beats at %0d addresses", expected_total, expected.num()
+           ));
+    end
     return 1'b1;
+  endfunction
+
+  // A beat of a job cut short: it must match one optional beat, which is then used up
+  function automatic bit take_optional(input logic [63:0] address, input beat_t beat);
+    logic [255:0] compare;
+    if (!optional.exists(address)) begin
+      return 1'b0;
+    end
+    for (int i = 0; i < optional[address].size(); i++) begin
+      compare = optional[address][i].mask & strobe_bits(beat.strobe);
+      if ((beat.data & compare) == (optional[address][i].data & compare)) begin
+        if (verbose) begin
+          note($sformatf(
+               "write 0x%016x matches optional_writes.txt line %0d",
+               address,
+               optional[address][i].line
+               ));
+        end
+        optional[address].delete(i);
+        optional_seen++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void show_completion(input logic [63:0] address, input logic [255:0] data);
@@ -134,12 +181,19 @@ module tb_write_checker (
       return;
     end
     if (!expected.exists(address) || expected[address].size() == 0) begin
+      if (take_optional(address, beat)) begin
+        return;
+      end
       fail($sformatf(
            "unexpected write at 0x%016x data %064x strobe %08x", address, beat.data, beat.strobe));
       return;
     end
-    head = expected[address].pop_front();
+    head = expected[address][0];
     compare = head.mask & strobe_bits(beat.strobe);
+    if ((beat.data & compare) != (head.data & compare) && take_optional(address, beat)) begin
+      return;
+    end
+    void'(expected[address].pop_front());
     if ((beat.data & compare) != (head.data & compare)) begin
       fail($sformatf(
            "write at 0x%016x differs from expect_writes.txt line %0d: got %064x expected %064x mask %064x",

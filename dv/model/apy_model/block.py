@@ -5,6 +5,8 @@ Register reads therefore give the value the block settles at, and the
 scenario only reads registers once the hardware has settled too. A ring can
 be given a fate for the jobs fetched next: "abort" jobs are still running when
 the ring is aborted, "reset" jobs are still running when the block is reset.
+Such jobs write no host memory, unless the ring is also marked partial: their
+writes are then optional, because any prefix of them may have happened.
 """
 
 from dataclasses import dataclass, field
@@ -101,6 +103,8 @@ class JobRecord:
     ring: int
     valid: bool
     key_ranges: list = field(default_factory=list)
+    key_lines: dict = field(default_factory=dict)
+    context: int = 0
     accesses: Accesses = field(default_factory=Accesses)
     signature: tuple = None
     fate: str = None
@@ -130,6 +134,7 @@ class Block:
         self.round_robin = 0
         self.in_flight = []
         self.fate = [None] * RINGS
+        self.partial = [False] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -279,6 +284,12 @@ class Block:
         if reason:
             self.error |= ERROR_RELEASE_REFUSED
             return
+        for job in self.in_flight:
+            if job.context == context:
+                raise AmbiguousTest("a release may meet a running job of its own context")
+            for line, (_, written) in job.key_lines.items():
+                if written and self.keymem.tags[line] == context:
+                    raise AmbiguousTest("a release sweep may meet a write to a line it clears")
         self.release_context = context
         self.release_sweep = True
         self.keymem.release(context)
@@ -317,11 +328,15 @@ class Block:
         else:
             accesses = Accesses()
             writes_before = len(self.hostmem.writes)
+            partial = bool(fate) and self.partial[ring_index]
             self.hostmem.track(accesses)
+            self.hostmem.cut(partial)
             outcome = self.core.run(descriptor, ring.context)
+            self.hostmem.cut(False)
             self.hostmem.track(None)
             if fate:
-                self._check_fate(fate, outcome, len(self.hostmem.writes) - writes_before)
+                self._check_fate(fate, outcome, len(self.hostmem.writes) - writes_before,
+                                 partial)
             record = Completion(descriptor.job_tag, outcome.status, index=outcome.index,
                                 core=0, fault_count=outcome.fault_count,
                                 fault_line=outcome.fault_line,
@@ -331,6 +346,7 @@ class Block:
                 record.status = STATUS_ABORTED
                 record.index_known = False
             job = JobRecord(ring_index, valid=True, key_ranges=outcome.key_ranges,
+                            key_lines=outcome.key_lines, context=ring.context,
                             accesses=accesses, fate=fate)
             self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: status "
                             f"{record.status} index {outcome.index} faults {outcome.fault_count}"
@@ -357,14 +373,40 @@ class Block:
             self.irq_status |= 1 << ring_index
 
     @staticmethod
-    def _check_fate(fate, outcome, host_writes):
-        """A job cut short must show the same outside effects at every cut point."""
+    def _check_fate(fate, outcome, host_writes, partial=False):
+        """A job cut short must show the same outside effects at every cut point.
+
+        With partial, its host writes are optional beats, and an aborted job
+        may read key lines of its own context, which leaves no trace.
+        """
         if outcome.status != STATUS_OK:
             raise AmbiguousTest(f"a job ended by {fate} must otherwise run to its end")
         if host_writes:
             raise AmbiguousTest(f"a job ended by {fate} writes host memory")
         if fate == "abort" and outcome.key_ranges:
-            raise AmbiguousTest("an aborted job uses key memory")
+            if not partial or outcome.fault_count or any(
+                    is_write for _, _, is_write in outcome.key_ranges):
+                raise AmbiguousTest("an aborted job writes key memory or faults")
+
+    @staticmethod
+    def _key_race(earlier, later):
+        """True when the order of two jobs' accesses to a shared key line shows.
+
+        Jobs of one context race on any line that one of them writes. Jobs of
+        two contexts only race when both write a line that was free: a write
+        to a line of either owner, or of a third, has one outcome in any
+        order, and a read by the context that does not own the line gets
+        zeros with a fault either way.
+        """
+        for line in earlier.key_lines.keys() & later.key_lines.keys():
+            tag, earlier_writes = earlier.key_lines[line]
+            later_writes = later.key_lines[line][1]
+            if earlier.context == later.context:
+                if earlier_writes or later_writes:
+                    return True
+            elif earlier_writes and later_writes and tag == 0:
+                return True
+        return False
 
     def _ring_error(self, ring_index):
         self.rings[ring_index].error = True
@@ -384,10 +426,8 @@ class Block:
             if job.fate == other.fate == "reset":
                 # Whatever these two leave behind, the reset clears.
                 continue
-            for low, high, is_write in job.key_ranges:
-                for other_low, other_high, other_write in other.key_ranges:
-                    if (is_write or other_write) and low <= other_high and other_low <= high:
-                        raise AmbiguousTest("jobs that may run together share key lines")
+            if self._key_race(other, job):
+                raise AmbiguousTest("jobs that may run together share key lines")
             if job.accesses.conflicts(other.accesses):
                 raise AmbiguousTest("jobs that may run together share host memory")
         self.in_flight.append(job)

@@ -65,6 +65,8 @@ class JobOutcome:
     fault_line: int = 0
     fault_line_valid: int = 0
     key_ranges: list = field(default_factory=list)
+    # line: [tag before the job's first access, written by the job]
+    key_lines: dict = field(default_factory=dict)
     executed: list = field(default_factory=list)
 
 
@@ -193,6 +195,7 @@ class Core:
             if key:
                 outcome.key_ranges.append(key)
             faults = []
+            bus_error = False
 
             if op == OP_NTT:
                 slots[instruction.d] = arith.ntt(slots[instruction.d], zeta, q, d.layers)
@@ -218,11 +221,13 @@ class Core:
                 slots[instruction.d] = bytes_to_words(self.hostmem.read(address, 4 * n))
             elif op == OP_HSTORE:
                 address = host_address(d, instruction)
-                self.hostmem.write(address, words_to_bytes(slots[instruction.a]))
+                bus_error = self.hostmem.write(address, words_to_bytes(slots[instruction.a]),
+                                               error_allowed=True)
             elif op == OP_KLOAD:
                 value = np.zeros(n, dtype=np.uint64)
                 for i in range(n // 16):
                     line = instruction.line + i
+                    self._touch(outcome, line, False)
                     words, fault = self.keymem.read(line, context)
                     value[16 * i:16 * i + 16] = words
                     if fault:
@@ -232,15 +237,24 @@ class Core:
                 value = slots[instruction.a]
                 for i in range(n // 16):
                     line = instruction.line + i
+                    self._touch(outcome, line, True)
                     if self.keymem.write(line, value[16 * i:16 * i + 16], context):
                         faults.append(line)
             elif op == OP_KEYLOAD:
                 address = host_address(d, instruction)
                 if self.hostmem.error_at(address, 4 * n):
-                    raise AmbiguousTest("KEYLOAD error leaves key lines partly written")
-                value = bytes_to_words(self.hostmem.read(address, 4 * n))
-                for i in range(n // 16):
+                    # Which lines of the range were written is left open, so
+                    # the lines stay unusable until their context is released.
+                    for i in range(n // 16):
+                        self._touch(outcome, instruction.line + i, True)
+                    self.keymem.spoil(instruction.line, n // 16, context)
+                    bus_error = True
+                    value = None
+                else:
+                    value = bytes_to_words(self.hostmem.read(address, 4 * n))
+                for i in range(n // 16 if value is not None else 0):
                     line = instruction.line + i
+                    self._touch(outcome, line, True)
                     if self.keymem.write(line, value[16 * i:16 * i + 16], context):
                         faults.append(line)
             elif op == OP_KEYSTORE:
@@ -248,11 +262,12 @@ class Core:
                 value = np.zeros(n, dtype=np.uint64)
                 for i in range(n // 16):
                     line = instruction.line + i
+                    self._touch(outcome, line, False)
                     words, fault = self.keymem.read(line, context)
                     value[16 * i:16 * i + 16] = words
                     if fault:
                         faults.append(line)
-                self.hostmem.write(address, words_to_bytes(value))
+                bus_error = self.hostmem.write(address, words_to_bytes(value), error_allowed=True)
 
             for slot in slots_written(instruction):
                 written[slot] = True
@@ -260,6 +275,13 @@ class Core:
                 outcome.fault_count = min(FAULT_COUNT_MAX, outcome.fault_count + len(faults))
                 if first_fault_lines is None:
                     first_fault_lines = faults
+            if bus_error:
+                # The transfer's other bursts complete, nothing later issues
+                self._quiet_after(program, k, d, written)
+                outcome.status = STATUS_BUS_ERROR
+                outcome.index = k
+                outcome.executed.append((k, str(instruction), "bus error"))
+                break
             note = f"faults {len(faults)}" if faults else ""
             outcome.executed.append((k, str(instruction), note))
 
@@ -267,6 +289,10 @@ class Core:
             outcome.fault_line_valid = 1
             outcome.fault_line = min(first_fault_lines)
         return outcome
+
+    def _touch(self, outcome, line, write):
+        entry = outcome.key_lines.setdefault(line, [int(self.keymem.tags[line]), False])
+        entry[1] = entry[1] or write
 
     def _quiet_prefix(self, program, stop, descriptor, what):
         written = [False] * 3

@@ -40,11 +40,27 @@ class HostMemory:
         self.epoch = 0
         self.errors = []
         self.writes = []
+        self.optional_writes = []
         self.tracker = None
+        # Beats a job cut short by abort or reset may or may not have written
+        self.optional = False
+        self.cut_beats = set()
+        self.unknown = set()
 
     def track(self, accesses):
         """Record the beats of later reads and writes in accesses (None stops)."""
         self.tracker = accesses
+
+    def cut(self, active):
+        """Writes from now on may or may not reach memory (a job ended by abort or reset).
+
+        They go to the optional list, and once the job is over their beats
+        hold either the old or the new data, so no later read may use them.
+        """
+        self.optional = active
+        if not active:
+            self.unknown |= self.cut_beats
+            self.cut_beats = set()
 
     # Test set-up
 
@@ -87,6 +103,8 @@ class HostMemory:
             epoch = self.written_epoch.get(beat)
             if epoch is not None and epoch != self.epoch:
                 raise AmbiguousTest(f"read of {beat:#x}, written before a reset")
+            if beat in self.unknown:
+                raise AmbiguousTest(f"read of {beat:#x}, which a job cut short may have written")
             data = self.beats.get(beat, bytes(BEAT_BYTES))
             out[chunk] = data[start:start + (chunk.stop - chunk.start)]
         return bytes(out)
@@ -104,15 +122,24 @@ class HostMemory:
         for index in range(0, len(data), BEAT_BYTES):
             beat = (address + index) & ADDRESS_MASK
             chunk = data[index:index + BEAT_BYTES]
-            self.writes.append((beat, chunk, bytes(mask)))
             if self.tracker is not None:
                 self.tracker.writes.add(beat)
             response = self.error_at(beat, BEAT_BYTES)
+            if self.optional:
+                if response:
+                    raise AmbiguousTest(f"write of a job cut short to an error range at {beat:#x}")
+                self.optional_writes.append((beat, chunk, bytes(mask)))
+                self.cut_beats.add(beat)
+                self.beats[beat] = bytearray(chunk)
+                self.written_epoch[beat] = self.epoch
+                continue
+            self.writes.append((beat, chunk, bytes(mask)))
             if response:
                 if not error_allowed:
                     raise AmbiguousTest(f"write to an error range at {beat:#x}")
                 first_error = first_error or response
                 continue
+            self.unknown.discard(beat)
             self.beats[beat] = bytearray(chunk)
             self.written_epoch[beat] = self.epoch
         return first_error
@@ -140,17 +167,39 @@ class KeyMemory:
     def __init__(self):
         self.data = np.zeros((KEY_LINES, self.WORDS_PER_LINE), dtype=np.uint64)
         self.tags = np.zeros(KEY_LINES, dtype=np.int64)
+        # Lines a failed KEYLOAD may or may not have written, with its context
+        self.unknown = {}
 
     def reset(self):
         self.data[:] = 0
         self.tags[:] = 0
+        self.unknown = {}
+
+    def spoil(self, first, count, context):
+        """A KEYLOAD that met a bus error leaves these lines free or owned by context.
+
+        Only a release of the context (or a reset) makes them known again.
+        """
+        for line in range(first, first + count):
+            if self.tags[line] not in (0, context):
+                raise AmbiguousTest(f"failed KEYLOAD over line {line} of another context")
+            self.unknown[line] = context
+
+    def _check_known(self, line):
+        if line in self.unknown:
+            raise AmbiguousTest(f"key line {line} used after a failed KEYLOAD")
 
     def read(self, line, context):
+        if self.unknown.get(line, context) != context:
+            # Free or owned by the failed KEYLOAD's context: foreign either way
+            return np.zeros(self.WORDS_PER_LINE, dtype=np.uint64), True
+        self._check_known(line)
         if self.tags[line] != context:
             return np.zeros(self.WORDS_PER_LINE, dtype=np.uint64), True
         return self.data[line].copy(), False
 
     def write(self, line, words, context):
+        self._check_known(line)
         if self.tags[line] not in (0, context):
             return True
         self.data[line] = np.asarray(words, dtype=np.uint64)
@@ -158,6 +207,9 @@ class KeyMemory:
         return False
 
     def release(self, context):
+        for line in [line for line, owner in self.unknown.items() if owner == context]:
+            self.tags[line] = context
+            del self.unknown[line]
         owned = self.tags == context
         self.data[owned] = 0
         self.tags[owned] = 0

@@ -16,6 +16,26 @@ from .isa import (OP_BASEMUL, OP_HLOAD, OP_HSTORE, OP_INTT, OP_KEYLOAD,
 
 DEFAULT_BASE = 0x1000_0000
 SWEEP_TIMEOUT = 2000
+
+# Testbench registers, above the block's 4 KiB map. They steer the host
+# memory model and the testbench's own checks and never reach the block.
+TB_PROFILE = 0x10000
+TB_HOLD = 0x10004
+TB_PORT = 0x10008
+TB_PAIR_ADDRESS = 0x1000C
+TB_PAIR_DATA = 0x10010
+TB_RELEASE = 0x10014
+TB_WATCH_LOW_LO = 0x10020
+TB_WATCH_LOW_HI = 0x10024
+TB_WATCH_HIGH_LO = 0x10028
+TB_WATCH_HIGH_HI = 0x1002C
+TB_WATCH_ADD = 0x10030
+TB_WATCH_ARM = 0x10034
+TB_PORT_FROZEN = 1 << 0
+TB_HOLD_READS = 1 << 24
+TB_HOLD_WRITES = 1 << 25
+TB_PAIR_ARMED = 1 << 31
+TB_WATCH_ARMED = 1 << 8
 # Word placed after the last instruction of a program, to catch a fetch
 # that runs past the program length.
 PAD_INSTRUCTION = 0xFF
@@ -107,14 +127,16 @@ class Scenario:
         if not self.block.irq_status & self.block.irq_enable:
             raise ValueError("waiting for an interrupt that the model never raises")
 
-    def reset(self):
+    def reset(self, identity=True):
+        """Reset the block; without identity the next access is the test's own."""
         self.comment("reset")
         self.commands.append("X")
         self.budget += 200
         self.block.reset()
         self.submitted = [0] * 8
         self.pending_cycles = [0] * 8
-        self.check_identity()
+        if identity:
+            self.check_identity()
 
     def check_identity(self):
         self.read(REG_ID)
@@ -241,12 +263,14 @@ class Scenario:
                   self._timeout(ring))
         self.block.settle()
 
-    def submit(self, ring, jobs, fate=None):
+    def submit(self, ring, jobs, fate=None, partial=False):
         """Queue jobs and ring the doorbell.
 
         With fate "abort" or "reset" the jobs must still be running when the
         scenario aborts the ring or resets the block, so they are expected to
         write nothing to host memory but an ABORTED completion, or nothing.
+        With partial as well, their host writes are expected as optional
+        beats, each written whole with the model's data or not at all.
         """
         entries = 1 << self.queue_size[ring]
         for job in jobs:
@@ -257,8 +281,10 @@ class Scenario:
             self.comment(f"ring {ring} entry {entry}: job {job.descriptor.job_tag:#x}, "
                          f"N {job.n}, L {job.descriptor.layers}, q {job.q}")
         self.block.fate[ring] = fate
+        self.block.partial[ring] = partial
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
         self.block.fate[ring] = None
+        self.block.partial[ring] = False
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
@@ -292,6 +318,79 @@ class Scenario:
         """Wait for a CORE_STATE value that the untimed model cannot give."""
         self.poll(REG_CORE_STATE + 4 * core, expect, mask, timeout or self._timeout_all())
 
+    # Testbench controls
+
+    def tb_write(self, address, data):
+        self.commands.append(f"W {address:05x} {data & 0xFFFFFFFF:08x}")
+
+    def memory_profile(self, profile):
+        """Traffic profile of the host memory model from here on."""
+        self.tb_write(TB_PROFILE, profile)
+
+    def hold_port(self, total=16, reads=0, writes=0, hold_reads=False, hold_writes=False,
+                  timeout=20000):
+        """Hold bursts until enough are outstanding, then freeze the port.
+
+        The first reads read bursts and writes write bursts outstanding are
+        held, and with hold_reads or hold_writes every burst of that kind,
+        until total bursts are outstanding. Frozen, the host memory starts
+        no read beat or write response and takes no AW, W or AR, so the
+        bursts stay outstanding until release_port. The testbench logs
+        them, and every register write made while the port is frozen logs
+        them again.
+        """
+        self.comment(f"hold the manager port until {total} bursts are outstanding "
+                     f"(at least {reads} reads, {writes} writes)")
+        self.tb_write(TB_HOLD, total | reads << 8 | writes << 16
+                      | (TB_HOLD_READS if hold_reads else 0)
+                      | (TB_HOLD_WRITES if hold_writes else 0))
+        self.commands.append(f"P {TB_PORT:05x} {TB_PORT_FROZEN:08x} {TB_PORT_FROZEN:08x} {timeout}")
+        self.commands.append(f"R {TB_PORT:05x} {TB_PORT_FROZEN:08x} {TB_PORT_FROZEN:08x}")
+        self.budget += timeout
+
+    def release_port(self, spread=0):
+        """Unfreeze the port; held responses come back within spread cycles, in random order."""
+        self.comment("release the manager port")
+        self.tb_write(TB_RELEASE, spread)
+
+    def watch(self, ring):
+        """Tell the testbench every host beat of the ring's jobs that are being cut short."""
+        for job in self.block.in_flight:
+            if job.ring != ring or not job.fate:
+                continue
+            beats = sorted(job.accesses.reads | job.accesses.writes)
+            ranges = []
+            for beat in beats:
+                if ranges and ranges[-1][1] + 1 == beat:
+                    ranges[-1][1] = beat + 31
+                else:
+                    ranges.append([beat, beat + 31])
+            self.comment(f"ring {ring}: {len(ranges)} host ranges of the job cut short")
+            for low, high in ranges:
+                self.tb_write(TB_WATCH_LOW_LO, low)
+                self.tb_write(TB_WATCH_LOW_HI, low >> 32)
+                self.tb_write(TB_WATCH_HIGH_LO, high)
+                self.tb_write(TB_WATCH_HIGH_HI, high >> 32)
+                self.tb_write(TB_WATCH_ADD, ring)
+
+    def arm_watch(self, ring):
+        """From here on the ring's watched job may not start a burst or store a byte.
+
+        Its remaining write beats must carry no strobe, and the ring's next
+        completion may not be written while one of its bursts is outstanding.
+        """
+        self.tb_write(TB_WATCH_ARM, TB_WATCH_ARMED | ring)
+
+    def write_with_read(self, address, data, read_address, mask=0xFFFFFFFF):
+        """A register write and a read of another register, started in the same cycle."""
+        if address & 0xFFC == read_address & 0xFFC:
+            raise ValueError("a write and a read of one register together have no fixed outcome")
+        value = self.block.read(read_address) & mask
+        self.tb_write(TB_PAIR_ADDRESS, TB_PAIR_ARMED | read_address)
+        self.write(address, data)
+        self.commands.append(f"R {TB_PAIR_DATA:05x} {value:08x} {mask:08x}")
+        return value
+
     def _timeout(self, ring):
         shared = sum(self.pending_cycles) // self.cores
         return 4 * max(self.pending_cycles[ring], shared) + 20000
@@ -314,6 +413,10 @@ class Scenario:
             out.write("\n".join(self.commands) + "\n")
         with open(os.path.join(folder, "expect_writes.txt"), "w") as out:
             for address, data, mask in self.memory.writes:
+                out.write(f"{address:016x} {int.from_bytes(data, 'little'):064x} "
+                          f"{int.from_bytes(mask, 'little'):064x}\n")
+        with open(os.path.join(folder, "optional_writes.txt"), "w") as out:
+            for address, data, mask in self.memory.optional_writes:
                 out.write(f"{address:016x} {int.from_bytes(data, 'little'):064x} "
                           f"{int.from_bytes(mask, 'little'):064x}\n")
         with open(os.path.join(folder, "errors.txt"), "w") as out:
