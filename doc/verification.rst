@@ -48,10 +48,17 @@ Checks
    * - network credit protocol and key bank pipeline
      - ``dv/murphi``
      - ``make model`` (outside CI)
+   * - key bank: sweep against reads and writes at every offset around the
+       sweep step, retagging writes against reads, latency of hits and faults
+     - ``dv/unit/keybank``
+     - ``make test`` (simulator and Verilator)
+   * - FIFO on the RAM wrapper against the flop FIFO, cycle for cycle
+     - ``dv/unit/fifo_ram``
+     - ``make test`` (simulator and Verilator)
    * - Montgomery reducer, constant-time miter, tag isolation, network order
-       and progress
-     - not yet in the repository
-     - not run (see the known issues)
+       and progress (*Formal proofs*)
+     - ``dv/formal``
+     - ``make formal``
 
 Every top-level test runs in the simulator. Verilator runs the tests whose
 build has at most two cores, because its compile time grows with the core
@@ -126,6 +133,300 @@ needs (cores and lanes).
      - 1 core, 2 lanes
      - the testbench's own bring-up case, with an access in the first cycle
        after reset
+   * - ``dma_abort_inflight``, ``dma_abort_gather``
+     - 2 cores, 2 lanes
+     - abort of a ring whose job has sixteen bursts outstanding, with write
+       responses held and returned out of order and read beats interleaved
+       across every ID, beside other rings' jobs on the same cores
+   * - ``dma_bus_error_store``, ``dma_bus_error_keyload``,
+       ``dma_bus_error_codes``
+     - 1 core, 2 lanes
+     - SLVERR and DECERR on HSTORE, KEYSTORE and KEYLOAD, and the response
+       codes other tests leave out on HLOAD, seed, program, descriptor and
+       completion transfers
+   * - ``rst_mid_burst``
+     - 2 cores, 2 lanes
+     - reset with sixteen bursts outstanding, a register write and read in
+       the first cycle after reset, a descriptor read during the reset sweep
+   * - ``dma_config_busy``
+     - 1 core, 2 lanes
+     - every ring configuration register refused while the ring runs or
+       aborts
+   * - ``fault_line_order``, ``iso_first_fault_kload``,
+       ``iso_first_fault_order``, ``iso_first_fault_write``,
+       ``iso_fault_saturation``
+     - 1 and 2 cores, 2 lanes
+     - the first faulting line when faults return out of line or program
+       order, dropped writes, the saturating fault count
+   * - ``iso_release_race``, ``iso_write_race``
+     - 2 cores, 2 lanes
+     - release sweeps and takeovers of free lines racing other contexts'
+       reads (*Isolation and races*)
+   * - ``mc_*``
+     - 2 cores, 2 lanes
+     - one test for each Murphi counterexample (*Isolation and races*)
+   * - ``dr8_back_to_back``, ``dr10_load_during_ntt``
+     - 1 core and the default build
+     - the seed wait of promoted jobs and the load rates during a transform,
+       with their figures in ``build/top/results.txt``
+
+Isolation and races
+-------------------
+
+These tests aim at the places where two accesses meet on one key line: a
+release sweep against reads and writes, a write that takes over a free line
+against another context's read, a foreign write against the owner's read,
+and the first faulting line when faults come back out of program order. The
+outcomes come from the interface specification's tag rules and its section
+*Where accesses meet*. Where the specification leaves the order free, a test
+is built so that every allowed order gives the same host writes, and the
+docstring of each case says how.
+
+Key bank unit test
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/keybank`` drives one ``apy_keymem_bank`` (bank 5, with
+``apy_ram_1rw`` as it is and the bank's bound checker) through its ports. The
+testbench plays the request plane with the bank's credits, and the response
+plane as a four-flit FIFO whose pops can be stalled, so a response flit sent
+without a credit fails the test. Its reference keeps, for every line, the set
+of states the line may be in. Requests take effect in the order they enter
+the bank. A request that may have met a release sweep may see the line before
+or after the sweep's step on it, each response removes the states it rules
+out, and a line with no state left is an error. A write is checked through
+its acknowledgement's fault bit and through every later read of the line.
+
+The sweep's step on a line cannot be seen at the ports, so the test finds it.
+For a row r it releases context 1 and reads row r as context 1 (with a read
+of another context beside it) a given number of cycles after the release
+command. The outcome changes once as that offset grows, from the old line to
+zeros with a fault, so a bisection over 0 to 528 cycles finds the first offset
+that gives zeros. Every offset from four cycles before it to four after it is
+then run once and counted, and an old line after a cleared one fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it drives
+     - What must hold
+   * - read races
+     - rows 0, 1, 2, 100, 254 and 255, with only the row, its two neighbours
+       or every row owned by the released context
+     - old line before the step, zeros with a fault from the step on, the
+       foreign read always zeros with a fault, every released row free after
+       the sweep
+   * - free line retagged
+     - context 2 writes a free row, context 1 reads it three cycles before to
+       three cycles after
+     - the write stores, the read gets zeros with a fault, context 2 reads its
+       line back
+   * - foreign write
+     - context 2 writes a row of context 1 around context 1's read
+     - the write is dropped with a fault, the owner reads its own line
+   * - retag during the release
+     - context 2 writes a row of context 1, one cycle before, with or after
+       context 1's read, at every offset within eight cycles of the sweep step
+     - a dropped write leaves a line that the sweep clears, a stored one a
+       line of context 2 that context 1 never reads back
+   * - sweep under traffic
+     - reads of two other contexts as fast as credits allow while every row,
+       or every other row, is swept
+     - the sweep ends within 516 cycles of the command, no read waits more
+       than one cycle longer than without the sweep
+   * - stalled responses
+     - reads and writes back to back with the response plane stalled, then
+       popped at random
+     - no response flit without a credit, read data flits back to back,
+       every response correct
+   * - random traffic
+     - 12,000 requests of three initiators and three contexts on six rows
+       with releases, then 6,000 more in which requests of the released
+       context also meet its sweep
+     - every response matches a state its line may have been in
+   * - reset
+     - reset with requests in flight, requests in the first cycle after it
+       and during the reset sweep
+     - nothing answered during the 256-cycle reset sweep, then zeros with a
+       fault and writes that store
+   * - latency
+     - one read at a time into an idle bank, hits and faults
+     - the same latency for both
+
+The release context stays on ``key_bank_release_ctx`` for the whole sweep, as
+the ``RELEASE`` register holds it, because the bank compares tags with it
+while it walks.
+
+Race tests at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it covers
+   * - ``iso_release_race``
+     - 2 cores, 2 lanes
+     - a released context owns four lines in every bank while jobs of two
+       other contexts KLOAD and KEYSTORE those lines, ranges that reach into
+       their own lines, and their own lines. The release comes 0 to 900
+       cycles after their doorbells in seven rounds, three of which add a
+       refused release during the sweep. The context is then bound again and
+       reads zeros. Every read of a released line faults before and after the
+       step, so the host writes do not depend on the offset
+   * - ``iso_write_race``
+     - 2 cores, 2 lanes
+     - one context takes free lines with KEYLOAD and KSTORE while another
+       reads them with KLOAD and KEYSTORE, the reader's doorbell 300 cycles
+       before to 600 cycles after the writer's; the reader faults in either
+       order and the writer reads its lines back
+
+Murphi counterexamples
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each run of ``dv/murphi/run.sh`` with one rule cleared stops on a
+counterexample, described in *Protocol models*. Each becomes a top-level test
+that drives the same pattern through the block, checked against the model and
+by the bound checkers of the network and the key banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (rule cleared)
+     - Counterexample
+     - Test
+     - What the test drives
+   * - ``noc_no_lock`` (output lock)
+     - a read reaches the target between the two flits of another
+       initiator's write
+     - ``mc_output_lock``
+     - two cores KSTORE and KEYLOAD lines of the same banks at once and read
+       them back whole
+   * - ``noc_no_both_flits`` (packet starts with both flits queued)
+     - an output locks to a write whose second flit has not arrived
+     - ``mc_both_flits_queued``
+     - KEYLOAD of both cores' jobs under interleaved host read data, with
+       KSTORE of both cores into the same banks
+   * - ``noc_no_response_room`` (target response room)
+     - a target takes a write while its read data holds both response
+       credits
+     - ``mc_response_room``
+     - KLOADs into a core busy with two transforms while the other core's
+       KSTOREs to the same banks need acknowledgements
+   * - ``noc_no_reserve`` (initiator reservation)
+     - reads to two targets owe more flits than the initiator's FIFO holds
+     - ``mc_reserve_room``
+     - KLOADs of both cores beside interleaved transforms, and a KEYSTORE
+       through the DMA
+   * - ``keybank_no_in_flight`` (count responses in flight)
+     - two reads and a write in consecutive cycles overflow the response FIFO
+     - ``mc_count_in_flight``
+     - alternating KLOAD, KSTORE and KEYSTORE of both cores on the same lines
+       beside a transform
+   * - ``keybank_no_quiet_release`` (release only when quiet)
+     - a write of the released context lands behind the sweep
+     - ``mc_quiet_release``
+     - release right after a job whose last instruction is a KEYLOAD or
+       KSTORE, the context bound again at once, and its lines read as zeros
+   * - ``keybank_no_sweep_turn`` (sweep every other cycle)
+     - reads of other contexts keep the port two cycles in a row
+     - ``mc_sweep_turn``
+     - a sweep of 2,048 lines while two cores KLOAD the same banks without a
+       break, ``RELEASE_BUSY`` polled with a budget of 700 cycles
+   * - ``keybank_no_drop`` (drop a foreign write)
+     - a write of context 2 replaces a line of context 1
+     - ``mc_drop_foreign_write``
+     - KSTORE and KEYLOAD of one context over another's lines while the owner
+       reads them, at three offsets, counted as faults
+
+First faulting line
+~~~~~~~~~~~~~~~~~~~
+
+The completion names the lowest faulting line of the earliest faulting
+instruction, which is not always the first fault to reach the core or the
+DMA. In these tests another context owns four-line holes in the owner's
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it covers
+   * - ``iso_first_fault_kload``
+     - 2 cores, 2 lanes
+     - KLOAD and KEYSTORE ranges with two or three holes, beside a transform
+       and under the other core's key traffic
+   * - ``iso_first_fault_order``
+     - 1 core, 2 lanes
+     - two faulting key instructions, the first with only a high hole and the
+       second with only a low one, in seven pairs of KLOAD, KEYSTORE,
+       KEYLOAD and KSTORE, with late write responses
+   * - ``iso_first_fault_write``
+     - 2 cores, 2 lanes
+     - KEYLOAD and KSTORE at N = 4,096 dropped on holes on both sides of
+       burst boundaries, the lowest hole late in the range
+   * - ``iso_fault_saturation``
+     - 1 core, 2 lanes
+     - 256 KLOADs of 256 free lines, 65,536 faults, reported as 65,535
+
+Results
+~~~~~~~
+
+Every test above passes in the simulator and in Verilator. The key bank unit
+test runs 35,996 requests in about 192,000 cycles. It finds the sweep's step
+on row r at r + 2 cycles after the release command at the bank's ports, with
+or without other rows of the released context, and hits each of the four
+cycles before and after the step on every row it tries. In the retag race
+each order of write and read showed all three outcomes it allows, for example
+a read one cycle ahead of the write seeing the old line while the write, after
+the step, stored. Reads into an idle bank take 3 cycles at the bank's ports, hits and
+faults alike, and a sweep of all 256 rows under traffic took 513 cycles from
+the command to ``bank_key_release_busy`` low.
+
+The first-fault tests only mean something if a lower line's fault does reach
+the core or the DMA after a higher one's. A throw-away probe on the network's
+response outputs (not in the repository) counted such inversions: 26 in
+``iso_first_fault_kload`` (22 of them at the DMA), 9 at the DMA in
+``iso_first_fault_order`` and 3 in ``iso_first_fault_write``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+   * - ``iso_release_race``
+     - 52,194
+   * - ``iso_write_race``
+     - 32,479
+   * - ``iso_first_fault_kload``
+     - 76,060
+   * - ``iso_first_fault_order``
+     - 22,252
+   * - ``iso_first_fault_write``
+     - 43,309
+   * - ``iso_fault_saturation``
+     - 167,362
+   * - ``mc_output_lock``
+     - 9,102
+   * - ``mc_both_flits_queued``
+     - 13,229
+   * - ``mc_response_room``
+     - 10,342
+   * - ``mc_reserve_room``
+     - 28,417
+   * - ``mc_count_in_flight``
+     - 2,656
+   * - ``mc_quiet_release``
+     - 16,925
+   * - ``mc_sweep_turn``
+     - 36,203
+   * - ``mc_drop_foreign_write``
+     - 10,051
+
+``iso_fault_saturation`` is the long one, because 65,536 faults need all 256
+instructions of a program to read 256 lines each.
 
 Planted faults
 --------------
@@ -170,5 +471,6 @@ known issues.
 What is not checked yet
 -----------------------
 
-The test list above is what runs. No proof runs yet. Gaps that
-are known stand in the known issues of the README.
+The test list above is what runs. Gaps that are known stand in the known
+issues of the README, and tests that fail on the design are listed in
+``dv/known_failures.txt``.

@@ -124,16 +124,29 @@ happens when
   ``DESC_ERROR`` descriptor is fetched behind a job of the same ring that is
   still running, and their records differ under the mask,
 * jobs that may run together (of different rings, or of one ring on several
-  cores) share key lines or host memory that one of them writes,
+  cores) share host memory that one of them writes, or key lines in a way
+  whose outcome depends on their order: jobs of one context race on any line
+  that either writes, and jobs of two contexts only when both write a line
+  that was free,
+* a release may meet a running job of its context, or a line that a running
+  job wrote and that still belongs to the released context,
 * an abort may meet a job that the model ran to its end, or a job that must
-  end by abort or reset writes host memory, fails, or (for abort) uses key
-  memory,
+  end by abort or reset fails or, for abort, faults on key memory,
 * a bus error could race an instruction with a visible effect (a later
   independent store, or a store before the first transform of a job whose
   seeds fail),
-* a buffer write or a ``KEYLOAD`` meets an error range,
+* a write of a job cut short by abort or reset meets an error range, or a
+  failed ``KEYLOAD`` covers a line of another context,
 * host data is placed where the block has already written, or the block
-  reads after a reset what it wrote before it.
+  reads after a reset what it wrote before it, or reads a beat that a job
+  cut short may have written.
+
+A buffer write that meets an error range puts every beat of the transfer on
+the bus, stores none of the beats in error and ends the job with
+``BUS_ERROR`` at that instruction. A ``KEYLOAD`` that meets one leaves each
+line of its range free or owned by the job's context. The model marks those
+lines unknown: another context reads them as zeros with a fault either way,
+and a release or reset makes them known again.
 
 Host memory only changes by the block's own writes during a test, because
 the register script cannot write memory. A ring therefore gets fresh queue
@@ -149,9 +162,12 @@ Abort, reset and held jobs
 The model has no time, so the scenario tells it which jobs are still running
 when something happens to them. A job submitted with the fate ``abort`` ends
 ``ABORTED`` with its completion still written, and one submitted with the fate
-``reset`` writes nothing at all. Either must be a job that would run to its
-end and writes no host memory, so its cut point shows nowhere, and an aborted
-job must not touch key memory, so that its fault fields are zero. The script
+``reset`` writes nothing at all. A job submitted with ``partial=True`` may be
+cut anywhere: its host writes go to ``optional_writes.txt``, which the write
+checker accepts at most once each and never requires, and the beats they touch
+are unknown afterwards. Otherwise the job must run to its end and write no
+host memory, so its cut point shows nowhere. An aborted job may read its own
+key lines as long as nothing faults, so that its fault fields are zero. The script
 makes sure the job is still running when the abort or reset arrives. It polls
 ``CORE_STATE`` for the job (the test gives the expected value, because the
 model has no core state) and the job is long enough (at least 10,000 cycles

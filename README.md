@@ -63,6 +63,8 @@ runs `make lint`, `make test`, `make elab` and `make mutants`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | the reference model's own checks, the lane and address generator unit tests, and every top-level test in the simulator and in Verilator |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | line, branch and cover-point coverage of the Verilator runs of `make test` |
+| `make formal` | the SymbiYosys proofs and the constant-time miter in simulation |
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each run against its test |
 | `make model` | the Murphi models of the network and key bank (outside CI) |
 | `make synth` | synthesis and timing of the default build at the ASAP7 slow corner (outside CI) |
@@ -82,7 +84,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | utilization, two NTTs interleaved, N = 64 | at least 60% | 65.8% (96 over 146) | `make test` (`perf_pair_n64`) |
 | the same at LANES = 2 (one core) | reported beside | 80.8% | `make test` (`interleave_pairs_l2`) |
 | the same two figures at LANES = 8 (one core) | reported beside | 69.4% for a forward NTT at N = 1,024 beside a load that steals 30 cycles (81.4% for an INTT alone); 36.9% for two NTTs at N = 64 whose second starts 17 cycles late | `make test` (`lanes8_mixed`, `interleave_pairs_l8`) |
-| cores busy, 64 jobs across the rings, keys resident | at least 90% | 95.7% | `make test` (`multicore_c8`) |
+| cores busy, 64 jobs across the rings, keys resident | at least 90% | 96.0% | `make test` (`multicore_c8`) |
 | seed wait of a job promoted behind a loading job on another modulus (design-review case 8) | none | 0 cycles for 4 of 4 jobs | `make test` (`dr8_back_to_back`) |
 | cores busy, N = 4,096 with a new modulus per job (design-review case 9) | reported | 96.6%; promoted jobs waited 0 cycles for seeds | `make test` (`dr9_new_modulus`) |
 | host port read rate with one core transforming and every core loading (design-review case 10) | reported beside the same loads alone | 0.825 against 0.848 beats a cycle; lowest core 0.109 beats a cycle, above the review's failure level of 1/17 | `make test` (`dr10_load_during_ntt`) |
@@ -90,6 +92,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
 | lines and branches of the RTL covered (builds of one and two cores), test-plan cover points | at least 90% each, every cover point | 99.4% of lines, 97.7% of branches, 31 of 31 cover points, measured on a development tree that also held the unlanded timing edits; CI prints the figure of the landed RTL | `make coverage` |
+| proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 17 of 17 tasks pass: the core miter to depth 9, key isolation to depths 8 and 11, the multiplier complete at depth 10, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
@@ -116,7 +119,7 @@ it; the estimate of the whole with layout wires misses by 217 ps:
 ## Known issues
 
 Each line names a gap and its reason. Tests that fail stay in the suite and
-are listed in `dv/known_failures.txt`; there are none at present.
+are listed in `dv/known_failures.txt`.
 
 - Timing at 400 MHz is not met in synthesis after two attempts (`make synth`,
   table above). The lane and the twiddle store miss by 377 and 298 ps, both at
@@ -138,7 +141,7 @@ are listed in `dv/known_failures.txt`; there are none at present.
   run has checked whether another array still needs it.
 - The dispatcher keeps one control command (descriptor read or completion
   write) in flight, which costs two host round trips per job. Cores busy still
-  measures 95.7%.
+  measures 96.0%.
 - Verilator runs only the tests whose build has at most two cores, because
   its compile time at eight or sixteen cores is long (over 30 minutes at 16
   cores on a loaded machine). At eight cores the two simulators were seen to
@@ -149,19 +152,19 @@ are listed in `dv/known_failures.txt`; there are none at present.
   fetch is served at lower priority behind the job's own HLOAD. In
   `dr9_new_modulus` one job of eight waited 37 cycles. Jobs promoted from
   pending never waited.
-- Two review cases of isolation are not yet tests: a tag changed by the
-  release sweep one cycle before, in the same cycle as and one cycle after a
-  read's bank access, and a retagging write racing a read of another context.
-  The Murphi counterexamples are described in `doc/protocol_models.rst` but
-  are not yet top-level tests.
-- The four proofs are not in the repository yet. They were written against a
-  width parameter of the multiplier that belongs to the unlanded second timing
-  attempt, so they land with it; until then `make formal` does not exist and
-  CI runs no proof.
-- An abort with all sixteen bursts in flight under read interleaving has no
-  dedicated top-level test; `dr7_abort` aborts a running job.
+- The DMA does not abort cleanly (`dma_abort_inflight` and `dma_abort_gather`
+  fail, listed in `dv/known_failures.txt`). After ABORT the aborted job's write
+  bursts already issued finish with `WSTRB` all ones instead of zero, and the
+  DMA goes on issuing new bursts for the job's queued commands before the
+  job ends `ABORTED`. Other rings' jobs and the completion order are correct.
+- The proofs are bounded where `doc/formal.rst` says so: the core's
+  constant-time miter to depth 9 from reset, key isolation behind the network
+  to depth 8 and at the bank alone to depth 11, both starting after the reset
+  sweep. The constant-time miter never reaches the RAM part of the mover's
+  landing FIFO at that depth.
+- The key bank's sweep reads the release context from its port in every
+  cycle, so the key memory must hold it for the whole sweep (asserted in the
+  bank's checker).
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- Synthesis lint warns that at CORES = 1 two reads in the dispatcher index
-  past a one-entry array.
