@@ -68,7 +68,7 @@ disables every ring, empties every core and clears every key tag to free.
 Leaving reset, the key memory zeroizes all of its lines, which takes 256
 cycles. ``STATUS.RESET_SWEEP_BUSY`` is high meanwhile and no job is dispatched
 until it ends. Registers can be written during the sweep, and a ring can be
-enabled and its doorbell rung. The AXI4-Lite port accepts a transfer in the
+enabled and its doorbell rung. Descriptors may be fetched during the sweep. The AXI4-Lite port accepts a transfer in the
 first cycle after reset.
 
 Outstanding manager transactions are forgotten at reset. The host interconnect
@@ -562,7 +562,11 @@ Errors
      - ``DESC_ERROR`` completion, nothing runs
    * - SLVERR or DECERR on a program, seed or buffer transfer
      - the transfer's other bursts complete on the bus, the job issues nothing
-       more, drains and ends ``BUS_ERROR``
+       more, drains and ends ``BUS_ERROR``. A store (``HSTORE``,
+       ``KEYSTORE``) still issues every burst of its transfer, and only the
+       beats in error are lost. Each line of a ``KEYLOAD`` that met the error
+       is either written and owned by the job's context or left as it was,
+       and the completion's fault fields are then free
    * - SLVERR or DECERR on a descriptor read
      - the descriptor does not count as fetched (``SQ_HEAD`` stays), the ring
        stops fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit r; its
