@@ -2,8 +2,8 @@
 // queue takes one of 16 entries, which gathers its bus errors, key faults and
 // outstanding key acknowledges until the last burst is done. We then send the
 // command's notice to the core, or free the entry silently when its job was
-// aborted, and report an abort done once no entry of the aborted job is left
-// and its flits have left the core's landing buffer.
+// aborted, and report an abort done once no command of the aborted job is
+// queued or holds an entry and its flits have left the core's landing buffer.
 module apy_dma_cmd
   import apy_pkg::*;
   import apy_dma_pkg::*;
@@ -96,6 +96,7 @@ module apy_dma_cmd
   logic        [      CORES-1:0][            1:0] abort_pending_q;
   logic        [      CORES-1:0]                  abort_done_q;
   logic        [      CORES-1:0][            1:0] job_live;
+  logic        [      CORES-1:0][            1:0] job_queued;
   logic        [      CORES-1:0][            1:0] abort_finish;
   logic        [CMD_ENTRIES-1:0]                  abort_hit;
   logic        [      CORES-1:0]                  sent_q;
@@ -378,11 +379,21 @@ module apy_dma_cmd
     assign fence_clear[c] = !abort_seen_q[c] && (fence_q[c] == '0);
   end
 
+  // Commands of the job still queued in the core, dropped one a cycle
+  for (genvar c = 0; c < CORES; c++) begin : g_queued
+    for (genvar j = 0; j < 2; j++) begin : g_job
+      assign job_queued[c][j] =
+          (request_valid[c] && (request_cmd[c].job_id == 1'(j))) ||
+          (request_valid[CORES+c] && (request_cmd[CORES+c].job_id == 1'(j)));
+    end
+  end
+
   // One done pulse a cycle per core, job 0 first when both finish together
   for (genvar c = 0; c < CORES; c++) begin : g_abort
-    assign abort_finish[c][0] = abort_pending_q[c][0] && !job_live[c][0] && fence_clear[c];
-    assign abort_finish[c][1] = abort_pending_q[c][1] && !job_live[c][1] && fence_clear[c] &&
-        !abort_finish[c][0];
+    assign abort_finish[c][0] = abort_pending_q[c][0] && !job_live[c][0] &&
+        !job_queued[c][0] && fence_clear[c];
+    assign abort_finish[c][1] = abort_pending_q[c][1] && !job_live[c][1] &&
+        !job_queued[c][1] && fence_clear[c] && !abort_finish[c][0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

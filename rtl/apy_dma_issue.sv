@@ -36,6 +36,7 @@ module apy_dma_issue
     output slot_info_t [    BURST_SLOTS-1:0] issue_slot_info,
     output logic       [    BURST_SLOTS-1:0] issue_slot_live,
     output logic       [    BURST_SLOTS-1:0] issue_slot_aborted,
+    output logic       [    BURST_SLOTS-1:0] issue_slot_aborting,
     output logic                             issue_alloc_valid,
     output logic       [         SLOT_W-1:0] issue_alloc_slot,
     output slot_info_t                       issue_alloc_info,
@@ -117,6 +118,7 @@ module apy_dma_issue
   slot_info_t [    BURST_SLOTS-1:0]                   slot_info_q;
   logic       [    BURST_SLOTS-1:0]                   slot_live_q;
   logic       [    BURST_SLOTS-1:0]                   slot_aborted_q;
+  logic       [    BURST_SLOTS-1:0]                   slot_abort_hit;
   logic       [    BURST_SLOTS-1:0]                   slot_free;
   logic                                               slot_free_any;
   logic       [         SLOT_W-1:0]                   slot_free_index;
@@ -398,14 +400,18 @@ module apy_dma_issue
         slot_info_q[s]    <= issue_info;
       end else begin
         if (slot_free[s]) slot_live_q[s] <= 1'b0;
-        if (slot_live_q[s] && !slot_info_q[s].ctl && abort_hit) slot_aborted_q[s] <= 1'b1;
+        if (slot_abort_hit[s]) slot_aborted_q[s] <= 1'b1;
       end
     end
+
+    assign slot_abort_hit[s] = slot_live_q[s] && !slot_info_q[s].ctl && abort_hit;
   end
 
   assign issue_slot_info    = slot_info_q;
   assign issue_slot_live    = slot_live_q;
   assign issue_slot_aborted = slot_aborted_q;
+  // The AR and AW queues drop a burst already in the cycle of its abort
+  assign issue_slot_aborting = slot_aborted_q | slot_abort_hit;
   assign issue_alloc_valid  = issue_fire;
   assign issue_alloc_slot   = slot_free_index;
   assign issue_alloc_info   = issue_info;

@@ -40,6 +40,7 @@ module apy_dma_rd
     input  slot_info_t [BURST_SLOTS-1:0] issue_slot_info,
     input  logic       [BURST_SLOTS-1:0] issue_slot_live,
     input  logic       [BURST_SLOTS-1:0] issue_slot_aborted,
+    input  logic       [BURST_SLOTS-1:0] issue_slot_aborting,
     output logic       [BURST_SLOTS-1:0] rd_issue_free,
     output logic       [      CORES-1:0] rd_issue_refund,
     output logic                         rd_issue_ctl_room,
@@ -67,6 +68,8 @@ module apy_dma_rd
   // Address channel
   logic                                                   ar_push;
   logic                                                   ar_pop;
+  logic                                                   ar_send_pop;
+  logic                                                   ar_skip;
   logic                                                   ar_head_valid;
   // FIFO status that only the bound checker reads, and a count not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -155,14 +158,20 @@ module apy_dma_rd
       .count     (ar_count)
   );
 
+  // A burst aborted while queued leaves the queue without an AR. Its beats
+  // count as arrived, so the drain below discards them and gives back their
+  // landing credits one a cycle, as for a burst that was read.
+  assign ar_skip = ar_head_valid && issue_slot_aborting[ar_head];
+  assign ar_pop  = ar_send_pop || ar_skip;
+
   apy_dma_axi_addr u_ar (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (ar_head_valid),
+      .head_valid    (ar_head_valid && !issue_slot_aborting[ar_head]),
       .head_slot     (ar_head),
       .head_host_beat(issue_slot_info[ar_head].host_beat),
       .head_len      (issue_slot_info[ar_head].len),
-      .head_pop      (ar_pop),
+      .head_pop      (ar_send_pop),
       .axi_id        (m_axi_arid),
       .axi_addr      (m_axi_araddr),
       .axi_len       (m_axi_arlen),
@@ -370,7 +379,8 @@ module apy_dma_rd
           if (r_error_s1) error_q[s] <= 1'b1;
         end
         if (take) drained_q[s] <= drained_q[s] + 1'b1;
-        if (arrive && !take) avail_q[s] <= avail_q[s] + 1'b1;
+        if (ar_skip && (ar_head == SLOT_W'(s))) avail_q[s] <= issue_slot_info[s].len;
+        else if (arrive && !take) avail_q[s] <= avail_q[s] + 1'b1;
         else if (take && !arrive) avail_q[s] <= avail_q[s] - 1'b1;
       end
     end

@@ -45,6 +45,7 @@ module apy_dma_wr
     input  slot_info_t [BURST_SLOTS-1:0] issue_slot_info,
     input  logic       [BURST_SLOTS-1:0] issue_slot_live,
     input  logic       [BURST_SLOTS-1:0] issue_slot_aborted,
+    input  logic       [BURST_SLOTS-1:0] issue_slot_aborting,
     input  logic       [      CORES-1:0] issue_land_avail,
     output logic       [BURST_SLOTS-1:0] wr_issue_free,
     // command outcomes
@@ -67,6 +68,7 @@ module apy_dma_wr
 
   typedef struct packed {
     logic [BEAT_W-1:0] data;
+    logic [SLOT_W-1:0] slot;
     logic              strobe;
     logic              last;
   } w_entry_t;
@@ -86,6 +88,7 @@ module apy_dma_wr
   logic       [                BURST_SLOTS-1:0][BURST_LEN_W-1:0] gathered_q;
   logic       [                BURST_SLOTS-1:0]                  aw_pushed_q;
   logic       [                BURST_SLOTS-1:0]                  aw_sent_q;
+  logic       [                BURST_SLOTS-1:0]                  aw_dropped_q;
   logic       [                BURST_SLOTS-1:0]                  ctl_done_q;
   logic       [                BURST_SLOTS-1:0]                  ctl_error_q;
 
@@ -128,6 +131,9 @@ module apy_dma_wr
   logic                                                          aw_head_valid;
   logic       [                     SLOT_W-1:0]                  aw_head;
   logic                                                          aw_pop;
+  logic                                                          aw_send_pop;
+  logic                                                          aw_skip;
+  logic                                                          w_skip;
   logic                                                          w_order_valid;
   logic       [                     SLOT_W-1:0]                  w_order_head;
   logic                                                          w_order_pop;
@@ -137,6 +143,10 @@ module apy_dma_wr
   logic                                                          w_valid_s1;
   logic                                                          w_strobe_s1;
   logic                                                          w_last_s1;
+  logic       [                     SLOT_W-1:0]                  w_slot_s1;
+  logic                                                          w_strobe;
+  logic                                                          w_shown_q;
+  logic                                                          w_shown_strobe_q;
   logic       [                  W_COUNT_W-1:0]                  w_count;
   w_entry_t                                                      w_push_entry;
   w_entry_t                                                      w_head;
@@ -274,25 +284,30 @@ module apy_dma_wr
       else if (request_sent) gather_addr_q[s] <= gather_addr_q[s] + 1'b1;
     end
 
-    // An aborted burst that never reached AW is freed once its responses are in
+    // An aborted burst that never reached the AW queue is freed once its
+    // responses are in, and one dropped from the queue once its turn for W is
+    // passed, so the slot is not reused while the W order still names it.
     assign wr_issue_free[s] = (b_hit && !issue_slot_info[s].ctl) ||
         (write_slot[s] && issue_slot_aborted[s] && !aw_pushed_q[s] &&
-         (gathered_q[s] == requested_q[s]));
+         (gathered_q[s] == requested_q[s])) ||
+        (w_skip && (w_order_head == SLOT_W'(s)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         requested_q[s] <= '0;
-        gathered_q[s]  <= '0;
+        gathered_q[s] <= '0;
         aw_pushed_q[s] <= 1'b0;
-        aw_sent_q[s]   <= 1'b0;
-        ctl_done_q[s]  <= 1'b0;
+        aw_sent_q[s] <= 1'b0;
+        aw_dropped_q[s] <= 1'b0;
+        ctl_done_q[s] <= 1'b0;
         ctl_error_q[s] <= 1'b0;
       end else if (alloc) begin
         requested_q[s] <= '0;
-        gathered_q[s]  <= '0;
+        gathered_q[s] <= '0;
         aw_pushed_q[s] <= 1'b0;
-        aw_sent_q[s]   <= 1'b0;
-        ctl_done_q[s]  <= 1'b0;
+        aw_sent_q[s] <= 1'b0;
+        aw_dropped_q[s] <= 1'b0;
+        ctl_done_q[s] <= 1'b0;
         ctl_error_q[s] <= 1'b0;
       end else begin
         if (request_sent) begin
@@ -301,6 +316,7 @@ module apy_dma_wr
         if (fill) gathered_q[s] <= gathered_q[s] + 1'b1;
         if (fill_complete && (fill_slot_s1 == SLOT_W'(s))) aw_pushed_q[s] <= 1'b1;
         if (m_axi_awvalid && m_axi_awready && (m_axi_awid == SLOT_W'(s))) aw_sent_q[s] <= 1'b1;
+        if (aw_skip && (aw_head == SLOT_W'(s))) aw_dropped_q[s] <= 1'b1;
         if (b_hit) begin
           ctl_done_q[s]  <= 1'b1;
           ctl_error_q[s] <= m_axi_bresp[1];
@@ -328,14 +344,18 @@ module apy_dma_wr
       .count     (aw_count)
   );
 
+  // A burst aborted while queued leaves the queue without an AW
+  assign aw_skip = aw_head_valid && issue_slot_aborting[aw_head];
+  assign aw_pop  = aw_send_pop || aw_skip;
+
   apy_dma_axi_addr u_aw (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (aw_head_valid),
+      .head_valid    (aw_head_valid && !issue_slot_aborting[aw_head]),
       .head_slot     (aw_head),
       .head_host_beat(issue_slot_info[aw_head].host_beat),
       .head_len      (issue_slot_info[aw_head].len),
-      .head_pop      (aw_pop),
+      .head_pop      (aw_send_pop),
       .axi_id        (m_axi_awid),
       .axi_addr      (m_axi_awaddr),
       .axi_len       (m_axi_awlen),
@@ -347,7 +367,8 @@ module apy_dma_wr
       .axi_ready     (m_axi_awready)
   );
 
-  // Write data in AW order, each burst only after its own AW
+  // Write data in AW order, each burst only after its own AW. A burst whose AW
+  // was dropped is passed over.
   apy_fifo #(
       .WIDTH(SLOT_W),
       .DEPTH(BURST_SLOTS)
@@ -366,7 +387,8 @@ module apy_dma_wr
   assign w_issue = w_order_valid && aw_sent_q[w_order_head] &&
       (W_COUNT_W'(w_count) + W_COUNT_W'(w_valid_s1) < W_COUNT_W'(W_FIFO_DEPTH));
   assign w_last = (BURST_LEN_W'(w_beat_q) + 1'b1 == issue_slot_info[w_order_head].len);
-  assign w_order_pop = w_issue && w_last;
+  assign w_skip = w_order_valid && aw_dropped_q[w_order_head];
+  assign w_order_pop = (w_issue && w_last) || w_skip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,17 +396,24 @@ module apy_dma_wr
       w_valid_s1  <= 1'b0;
       w_strobe_s1 <= 1'b0;
       w_last_s1   <= 1'b0;
+      w_slot_s1   <= '0;
     end else begin
       w_valid_s1 <= w_issue;
       if (w_issue) begin
         w_beat_q    <= w_last ? '0 : w_beat_q + 1'b1;
         w_strobe_s1 <= !issue_slot_aborted[w_order_head];
         w_last_s1   <= w_last;
+        w_slot_s1   <= w_order_head;
       end
     end
   end
 
-  assign w_push_entry = '{data: buffer_read_data, strobe: w_strobe_s1, last: w_last_s1};
+  assign w_push_entry = '{
+          data: buffer_read_data,
+          slot: w_slot_s1,
+          strobe: w_strobe_s1,
+          last: w_last_s1
+      };
 
   apy_fifo #(
       .WIDTH($bits(w_entry_t)),
@@ -401,8 +430,24 @@ module apy_dma_wr
       .count     (w_count)
   );
 
+  // Beats queued when their burst is aborted lose their strobes on the way
+  // out. A beat already on the bus keeps the strobe it was shown with, because
+  // AXI holds it stable until WREADY.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_shown_q        <= 1'b0;
+      w_shown_strobe_q <= 1'b0;
+    end else begin
+      w_shown_q        <= m_axi_wvalid && !m_axi_wready;
+      w_shown_strobe_q <= w_strobe;
+    end
+  end
+
+  assign w_strobe = w_shown_q ? w_shown_strobe_q :
+      (w_head.strobe && !issue_slot_aborted[w_head.slot]);
+
   assign m_axi_wdata = w_head.data;
-  assign m_axi_wstrb = {32{w_head.strobe}};
+  assign m_axi_wstrb = {32{w_strobe}};
   assign m_axi_wlast = w_head.last;
 
   // Write responses, BREADY high from the first cycle out of reset

@@ -473,12 +473,12 @@ module apy_seq #(
   assign abort_hits_current = abort_accept && current_valid_q
       && (current_id_q == disp_core_abort_job_id);
 
-  // A queued command cannot be withdrawn and the DMA drops only what it took
-  // before the abort, so a job's abort waits until its commands have left our queues.
+  // The DMA drops commands of a job under abort as they reach the head of our
+  // queues, so the abort goes out at once. A seed command of the job may sit
+  // behind the other job's, out of the DMA's sight, so the abort waits for it.
   always_comb begin
     for (int unsigned j = 0; j < JOBS; j++) begin
-      abort_ready[j] = abort_request_q[j] && !abort_sent_q[j] && !seed_queued_q[j]
-          && !(current_valid_q && (current_id_q == 1'(j)) && (cmd_count != '0));
+      abort_ready[j] = abort_request_q[j] && !abort_sent_q[j] && !seed_queued_q[j];
     end
   end
 

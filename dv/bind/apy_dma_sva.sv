@@ -9,70 +9,72 @@ module apy_dma_sva
 #(
     parameter int unsigned CORES = 8
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic  [      3:0]             m_axi_awid,
-    input logic  [     63:0]             m_axi_awaddr,
-    input logic  [      7:0]             m_axi_awlen,
-    input logic  [      2:0]             m_axi_awsize,
-    input logic  [      1:0]             m_axi_awburst,
-    input logic  [      3:0]             m_axi_awcache,
-    input logic  [      2:0]             m_axi_awprot,
-    input logic                          m_axi_awvalid,
-    input logic                          m_axi_awready,
-    input logic  [    255:0]             m_axi_wdata,
-    input logic  [     31:0]             m_axi_wstrb,
-    input logic                          m_axi_wlast,
-    input logic                          m_axi_wvalid,
-    input logic                          m_axi_wready,
-    input logic  [      3:0]             m_axi_bid,
-    input logic                          m_axi_bvalid,
-    input logic                          m_axi_bready,
-    input logic  [      3:0]             m_axi_arid,
-    input logic  [     63:0]             m_axi_araddr,
-    input logic  [      7:0]             m_axi_arlen,
-    input logic  [      2:0]             m_axi_arsize,
-    input logic  [      1:0]             m_axi_arburst,
-    input logic  [      3:0]             m_axi_arcache,
-    input logic  [      2:0]             m_axi_arprot,
-    input logic                          m_axi_arvalid,
-    input logic                          m_axi_arready,
-    input logic  [      3:0]             m_axi_rid,
-    input logic                          m_axi_rlast,
-    input logic                          m_axi_rvalid,
-    input logic                          m_axi_rready,
-    input logic                          dma_disp_ctl_ready,
-    input logic                          dma_disp_rsp_valid,
-    input logic  [CORES-1:0]             dma_core_cmd_ready,
-    input logic  [CORES-1:0]             dma_core_seed_ready,
-    input logic  [CORES-1:0]             core_dma_land_credit,
-    input logic  [CORES-1:0]             core_dma_abort_valid,
-    input logic  [CORES-1:0]             core_dma_abort_job_id,
-    input logic  [CORES-1:0]             dma_core_abort_done,
-    input flit_t                         dma_noc_req_flit,
-    input logic                          out_cmd_notice_grant,
-    input flit_t                         cmd_out_notice_flit,
-    input logic                          dma_noc_req_valid,
-    input logic                          noc_dma_req_credit,
-    input logic                          noc_dma_rsp_valid,
-    input logic                          dma_noc_rsp_credit,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic  [            3:0]             m_axi_awid,
+    input logic  [           63:0]             m_axi_awaddr,
+    input logic  [            7:0]             m_axi_awlen,
+    input logic  [            2:0]             m_axi_awsize,
+    input logic  [            1:0]             m_axi_awburst,
+    input logic  [            3:0]             m_axi_awcache,
+    input logic  [            2:0]             m_axi_awprot,
+    input logic                                m_axi_awvalid,
+    input logic                                m_axi_awready,
+    input logic  [          255:0]             m_axi_wdata,
+    input logic  [           31:0]             m_axi_wstrb,
+    input logic                                m_axi_wlast,
+    input logic                                m_axi_wvalid,
+    input logic                                m_axi_wready,
+    input logic  [            3:0]             m_axi_bid,
+    input logic                                m_axi_bvalid,
+    input logic                                m_axi_bready,
+    input logic  [            3:0]             m_axi_arid,
+    input logic  [           63:0]             m_axi_araddr,
+    input logic  [            7:0]             m_axi_arlen,
+    input logic  [            2:0]             m_axi_arsize,
+    input logic  [            1:0]             m_axi_arburst,
+    input logic  [            3:0]             m_axi_arcache,
+    input logic  [            2:0]             m_axi_arprot,
+    input logic                                m_axi_arvalid,
+    input logic                                m_axi_arready,
+    input logic  [            3:0]             m_axi_rid,
+    input logic                                m_axi_rlast,
+    input logic                                m_axi_rvalid,
+    input logic                                m_axi_rready,
+    input logic                                dma_disp_ctl_ready,
+    input logic                                dma_disp_rsp_valid,
+    input logic  [      CORES-1:0]             dma_core_cmd_ready,
+    input logic  [      CORES-1:0]             dma_core_seed_ready,
+    input logic  [      CORES-1:0]             core_dma_land_credit,
+    input logic  [      CORES-1:0]             core_dma_abort_valid,
+    input logic  [      CORES-1:0]             core_dma_abort_job_id,
+    input logic  [      CORES-1:0]             dma_core_abort_done,
+    input flit_t                               dma_noc_req_flit,
+    input logic                                out_cmd_notice_grant,
+    input flit_t                               cmd_out_notice_flit,
+    input logic                                dma_noc_req_valid,
+    input logic                                noc_dma_req_credit,
+    input logic                                noc_dma_rsp_valid,
+    input logic                                dma_noc_rsp_credit,
     // internal state
-    input logic  [CORES-1:0][LAND_W-1:0] land_count,
-    input logic  [CORES-1:0][       1:0] abort_pending,
-    input logic                          ar_push,
-    input logic                          ar_push_ready,
-    input logic                          ctl_push,
-    input logic                          ctl_push_ready,
-    input logic                          rsp_push_ready,
-    input logic                          aw_push,
-    input logic                          aw_push_ready,
-    input logic                          w_order_push_ready,
-    input logic                          w_push,
-    input logic                          w_push_ready,
-    input logic                          out_push,
-    input logic                          out_push_ready,
-    input logic                          out_send_lock,
-    input logic                          out_queue_valid
+    input logic  [      CORES-1:0][LAND_W-1:0] land_count,
+    input logic  [      CORES-1:0][       1:0] abort_pending,
+    input logic  [BURST_SLOTS-1:0]             slot_aborted,
+    input logic  [     SLOT_W-1:0]             w_head_slot,
+    input logic                                ar_push,
+    input logic                                ar_push_ready,
+    input logic                                ctl_push,
+    input logic                                ctl_push_ready,
+    input logic                                rsp_push_ready,
+    input logic                                aw_push,
+    input logic                                aw_push_ready,
+    input logic                                w_order_push_ready,
+    input logic                                w_push,
+    input logic                                w_push_ready,
+    input logic                                out_push,
+    input logic                                out_push_ready,
+    input logic                                out_send_lock,
+    input logic                                out_queue_valid
 );
 
   localparam int unsigned IDS = 16;
@@ -292,6 +294,36 @@ module apy_dma_sva
     else $error("core %0d: notice granted for a job under abort", c);
   end
 
+  // After an abort, no burst of the job starts on the bus and no beat of it
+  // newly shown carries strobes
+  logic ar_wait_q;
+  logic aw_wait_q;
+  logic w_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_wait_q <= 1'b0;
+      aw_wait_q <= 1'b0;
+      w_wait_q  <= 1'b0;
+    end else begin
+      ar_wait_q <= m_axi_arvalid && !m_axi_arready;
+      aw_wait_q <= m_axi_awvalid && !m_axi_awready;
+      w_wait_q  <= m_axi_wvalid && !m_axi_wready;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !ar_wait_q |-> !slot_aborted[m_axi_arid])
+  else $error("AR of ID %0d issued after its abort", m_axi_arid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !aw_wait_q |-> !slot_aborted[m_axi_awid])
+  else $error("AW of ID %0d issued after its abort", m_axi_awid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !w_wait_q && slot_aborted[w_head_slot] |-> (m_axi_wstrb == '0))
+  else $error("write beat of aborted ID %0d has strobes", w_head_slot);
+
   // Internal queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) ar_push |-> ar_push_ready)
   else $error("AR queue overflow");
@@ -332,6 +364,8 @@ bind apy_dma apy_dma_sva #(
 ) u_dma_sva (
     .land_count        (u_issue.land_q),
     .abort_pending     (u_cmd.abort_pending_q),
+    .slot_aborted      (u_issue.slot_aborted_q),
+    .w_head_slot       (u_wr.w_head.slot),
     .ar_push           (u_rd.ar_push),
     .ar_push_ready     (u_rd.ar_push_ready),
     .ctl_push          (u_rd.ctl_push),
