@@ -638,6 +638,17 @@ module tb_host_mem (
   // Watched jobs
   function automatic void watch_add(input int unsigned ring, input logic [63:0] low,
                                     input logic [63:0] high);
+    // A ring armed for an earlier abort starts over, so its next job's own traffic is not flagged
+    if (watch_armed[ring]) begin
+      watch_armed[ring] = 1'b0;
+      for (int i = watch_ring.size() - 1; i >= 0; i--) begin
+        if (watch_ring[i] == ring) begin
+          watch_low.delete(i);
+          watch_high.delete(i);
+          watch_ring.delete(i);
+        end
+      end
+    end
     watch_low.push_back(low);
     watch_high.push_back(high);
     watch_ring.push_back(ring);

@@ -152,11 +152,6 @@ are listed in `dv/known_failures.txt`.
   fetch is served at lower priority behind the job's own HLOAD. In
   `dr9_new_modulus` one job of eight waited 37 cycles. Jobs promoted from
   pending never waited.
-- The DMA does not abort cleanly (`dma_abort_inflight` and `dma_abort_gather`
-  fail, listed in `dv/known_failures.txt`). After ABORT the aborted job's write
-  bursts already issued finish with `WSTRB` all ones instead of zero, and the
-  DMA goes on issuing new bursts for the job's queued commands before the
-  job ends `ABORTED`. Other rings' jobs and the completion order are correct.
 - The proofs are bounded where `doc/formal.rst` says so: the core's
   constant-time miter to depth 9 from reset, key isolation behind the network
   to depth 8 and at the bank alone to depth 11, both starting after the reset
