@@ -163,3 +163,6 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
+- Test harnesses repeat code: the constant-time miter's formal harness and
+  its simulation testbench share their stimulus by copy, and so do the two
+  key-isolation harnesses.
