@@ -69,7 +69,6 @@ module apy_dma_wr
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic [SLOT_W-1:0] slot;
-    logic              strobe;
     logic              last;
   } w_entry_t;
 
@@ -141,7 +140,6 @@ module apy_dma_wr
   logic                                                          w_issue;
   logic                                                          w_last;
   logic                                                          w_valid_s1;
-  logic                                                          w_strobe_s1;
   logic                                                          w_last_s1;
   logic       [                     SLOT_W-1:0]                  w_slot_s1;
   logic                                                          w_strobe;
@@ -392,28 +390,21 @@ module apy_dma_wr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_beat_q    <= '0;
-      w_valid_s1  <= 1'b0;
-      w_strobe_s1 <= 1'b0;
-      w_last_s1   <= 1'b0;
-      w_slot_s1   <= '0;
+      w_beat_q   <= '0;
+      w_valid_s1 <= 1'b0;
+      w_last_s1  <= 1'b0;
+      w_slot_s1  <= '0;
     end else begin
       w_valid_s1 <= w_issue;
       if (w_issue) begin
-        w_beat_q    <= w_last ? '0 : w_beat_q + 1'b1;
-        w_strobe_s1 <= !issue_slot_aborted[w_order_head];
-        w_last_s1   <= w_last;
-        w_slot_s1   <= w_order_head;
+        w_beat_q  <= w_last ? '0 : w_beat_q + 1'b1;
+        w_last_s1 <= w_last;
+        w_slot_s1 <= w_order_head;
       end
     end
   end
 
-  assign w_push_entry = '{
-          data: buffer_read_data,
-          slot: w_slot_s1,
-          strobe: w_strobe_s1,
-          last: w_last_s1
-      };
+  assign w_push_entry = '{data: buffer_read_data, slot: w_slot_s1, last: w_last_s1};
 
   apy_fifo #(
       .WIDTH($bits(w_entry_t)),
@@ -430,9 +421,10 @@ module apy_dma_wr
       .count     (w_count)
   );
 
-  // Beats queued when their burst is aborted lose their strobes on the way
-  // out. A beat already on the bus keeps the strobe it was shown with, because
-  // AXI holds it stable until WREADY.
+  // Strobes are decided on the way out, so beats queued when their burst is
+  // aborted lose them. The slot stays allocated, and its abort flag set, until
+  // its last beat has left. A beat already on the bus keeps the strobe it was
+  // shown with, because AXI holds it stable until WREADY.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_shown_q        <= 1'b0;
@@ -443,8 +435,7 @@ module apy_dma_wr
     end
   end
 
-  assign w_strobe = w_shown_q ? w_shown_strobe_q :
-      (w_head.strobe && !issue_slot_aborted[w_head.slot]);
+  assign w_strobe = w_shown_q ? w_shown_strobe_q : !issue_slot_aborted[w_head.slot];
 
   assign m_axi_wdata = w_head.data;
   assign m_axi_wstrb = {32{w_strobe}};
