@@ -37,10 +37,11 @@ A job from start to end
 
 The host writes descriptors into a ring and bumps ``SQ_TAIL``. The dispatcher
 serves rings round-robin and reads a descriptor through the DMA's control
-port as soon as the ring's fetched but unfinished jobs are fewer than its free
-completion entries, so a completion entry is always waiting for every job it
-holds. It checks the descriptor, stamps it with the ring's context and keeps
-it in a four-entry buffer until a core can take it. A job goes to an idle
+port as soon as the ring's fetched but unfinished jobs, counting reads still
+in flight, are fewer than its free completion entries, so a completion entry
+is always waiting for every job it holds. It checks the descriptor, stamps it
+with the ring's context and keeps it in a four-entry buffer until a core can
+take it. A job goes to an idle
 core first and otherwise to a core whose pending slot is empty. The
 dispatcher also picks the job's one-bit job identifier, which differs from
 that of the other job resident on the core and stays with the job when it is
@@ -53,8 +54,8 @@ its context, clears the three slot written bits, starts its cycle counter and
 starts fetching the program. Instructions issue in order as the scoreboard
 allows, and the job ends when its last instruction has completed and every
 notice from the DMA has arrived. The core then hands a job end record to the
-dispatcher, which writes the completion through the control port and bumps
-``CQ_TAIL`` when the write response arrives.
+dispatcher, which posts the completion write through the control port and
+bumps ``CQ_TAIL`` when the write response arrives.
 
 Core sequencer
 --------------
@@ -234,16 +235,197 @@ data has arrived too, and the mover passes it on only after every earlier
 word has been written to the scratchpad. The notice of a store or key store
 is sent after the last write response.
 
+The dispatcher's control port takes one command at a time into a splitter of
+its own. A descriptor is 64-byte aligned and a completion record 32-byte
+aligned, so each command is one burst. The burst competes with the
+cores in the issue round-robin, takes a tracking slot like any other, and
+keeps the command's control tag in the slot's record. The port is ready again
+once that burst has issued. A record's data goes into the write buffer in the
+cycle its slot is allocated. Control bursts ignore a core's abort.
+
+Control responses go back in the order the port accepted the commands,
+whatever order AXI answers them in. An order FIFO of ten slot numbers, more
+than the eight control commands the dispatcher can have outstanding, holds
+that order. A read answers with one response beat per data beat as its head
+entry drains from the read buffer, and a write answers with one beat once its
+B has arrived. Every beat carries the tag, an error flag and a last flag. The
+port has no ready, so the dispatcher takes a beat in every cycle one is
+valid. A read that finishes on the bus behind a slower command waits in its
+slot until the slower one has answered.
+
 Host port and dispatcher
 ------------------------
 
 ``apy_host_regs`` is the AXI4-Lite register file. It performs a write once
 both its address and data are held and answers a read from one registered
 mux a cycle later. Its readies are gated by reset, so the port takes a
-transfer in the first cycle after reset. ``apy_dispatch`` and its per-ring
-engines (``apy_dispatch_ring``) run the rings, the descriptor buffer, core
-selection, completions, release checks and abort. One control command (a
-descriptor read or a completion write) is in flight at a time.
+transfer in the first cycle after reset. ``apy_dispatch`` holds the
+descriptor buffer, core selection, the completion queue, release checks and
+abort of running jobs. Its ring engine (``apy_dispatch_ring``) keeps the ring
+pointers and drives the DMA's control port, with several descriptor reads and
+completion writes in flight at once.
+
+Control tags
+~~~~~~~~~~~~
+
+Every control command carries a three-bit tag, which the DMA hands back on
+every response beat of the command. The ring engine allocates it from two
+tables of four entries, one per kind of command. An entry holds the command's
+ring and is freed by the command's last response beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Command
+     - Outstanding at most
+   * - 0 to 3
+     - descriptor read, two beats
+     - four, and never more than the descriptor buffer's free entries
+   * - 4 to 7
+     - completion write, one beat
+     - four
+
+There is no limit per ring, so one ring can hold all eight. Control commands
+therefore take at most eight of the DMA's sixteen burst slots. Tags of each
+kind are handed out in rotation (0, 1, 2, 3, 0 for reads), and because the
+DMA answers in command order, each response frees the oldest tag of its kind.
+A bound checker asserts this, so a lost or repeated response shows up
+at the first beat after it.
+
+The ring engine builds one command at a time over four cycles. It chooses a
+ring and kind, looks up the entry offset, adds the base and presents the
+command until the DMA takes it. It does not wait for the response, so a new
+command can be chosen in the cycle after the handshake. Writes and reads take
+turns when both are waiting. A write is chosen when the completion
+queue is not empty and a write tag is free. A read is chosen for the next ring
+in round-robin order that passes the fetch rule below, when a read tag is
+free and the buffer's count plus the reads in flight is below four.
+
+Ring pointers
+~~~~~~~~~~~~~
+
+Each ring has two visible counters and two internal ones, all free-running
+16-bit counts that setting ``ENABLE`` clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Counts
+     - Moves
+   * - ``SQ_HEAD``
+     - descriptors whose data has arrived and counted
+     - at the push into the descriptor buffer
+   * - fetch pointer F
+     - ``SQ_HEAD`` plus the ring's reads in flight
+     - up at a read's choice, down when a read is cancelled or dropped
+   * - ``CQ_TAIL``
+     - completion writes answered
+     - at a write's response
+   * - write pointer W
+     - ``CQ_TAIL`` plus the ring's writes in flight
+     - up at a write's choice
+
+A ring is fetched from while it is enabled, neither aborting nor in error,
+``SQ_TAIL != F`` and ``F - CQ_HEAD < 2^SIZE``. Because F counts the reads in
+flight, each of them already holds its completion entry. For example, with
+``SIZE`` = 2, ``SQ_TAIL`` = 6, ``CQ_HEAD`` = ``CQ_TAIL`` = 0, ``SQ_HEAD`` = 1
+and two reads in flight (F = 3), one more read may go. After it F is 4, and
+the ring waits until the host consumes a completion. The rule is computed
+from registered counters, which is safe because no second choice comes within
+four cycles of the first.
+
+A ring is ``IDLE`` when ``F == SQ_HEAD == CQ_TAIL``. F moves in the cycle of
+the choice, so a ring stops being idle before its read leaves the dispatcher.
+Configuration writes and ``ENABLE`` need an idle ring, and a release is refused
+for a context held in any ring's ``CONTEXT``, so neither can meet a command in
+flight.
+
+Descriptor reads
+~~~~~~~~~~~~~~~~
+
+The read goes to entry F mod 2^SIZE. Its tag's table entry gives the ring,
+and the descriptor takes the next free entry of the buffer, which its choice
+reserved. No other response comes between its two beats. The first fills
+the low half of an assembly register and the second the high half. In the
+next cycle the descriptor is checked, stamped with the ring's ``CONTEXT`` and
+pushed into the descriptor buffer, and ``SQ_HEAD`` increments. The push never
+waits, because of that reservation. Reads come back in the order they were
+issued, so the buffer holds descriptors in fetch order, and a ring's
+descriptors are counted in ring order.
+
+A read is dropped instead of pushed when its response has an error or its
+ring is aborting or in error in the push cycle. A dropped read frees its
+reservation and moves F down, and ``SQ_HEAD`` stays. ``ABORTING`` and
+``ERROR`` only clear once the ring is idle, so the reads a ring drops are
+always its newest ones and ``SQ_HEAD`` never skips a descriptor. The builder
+also cancels a read whose ring was disabled, aborted or stopped between the
+choice and the cycle it would present it. A command already presented is
+never withdrawn.
+
+Completion writes
+~~~~~~~~~~~~~~~~~
+
+A write is chosen by popping the completion queue. It goes to entry W mod
+2^SIZE with the phase bit of count W, and W increments. The write is posted,
+and the builder goes on with the next command. The response increments the ring's
+``CQ_TAIL`` and sets the ring's completion interrupt bit if it is OKAY, or
+sets ``ERROR`` and the ring's error bit if it is not.
+
+A ring's entries are assigned in the order its records leave the completion
+queue, which is the order its jobs ended. Several of them can be in flight,
+each burst with its own AXI ID, so host memory may take them in any order. The
+DMA still answers in command order, so ``CQ_TAIL`` passes the entries in
+order and the interrupt follows it. The host reads its entries in order and
+stops at the first one whose phase bit is not new.
+
+A job's host writes still precede its completion. The core sends its job end
+only after the notices of its stores, which follow their last write
+responses, and the record cannot be chosen before it is queued. Posting
+changes nothing behind that point.
+
+Abort, disable and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on ring r
+     - Reads of r in flight
+     - Writes of r in flight
+     - Ring r then
+   * - ``ABORT``
+     - waited for and dropped
+     - waited for, counted as usual
+     - buffered jobs complete ``ABORTED``, running jobs are aborted, and
+       ``ENABLE`` and ``ABORTING`` clear once idle
+   * - clear ``ENABLE``
+     - waited for, pushed and counted
+     - waited for, counted
+     - fetched jobs run to the end, idle after the last completion
+   * - error on a read
+     - the failing read and every later one of r dropped
+     - counted
+     - ``ERROR``, error interrupt, fetched jobs run and complete
+   * - error on a write
+     - reads of r answered after the failing write dropped
+     - the failing one and the others counted
+     - ``ERROR``, error interrupt, fetched jobs run and complete
+
+Every control response with an error sets ``ERROR`` and the ring's error
+interrupt bit, even on a read that would have been dropped anyway. A read
+whose data is on the bus just before the abort register write can be pushed
+or dropped, depending on how long it waited behind older responses. In both
+cases ``SQ_HEAD`` counts exactly the descriptors that get a completion.
+
+The ring engine takes a response in every cycle one is valid, whatever state
+the rings are in, so an aborting or failed ring never holds up the responses
+of another. Its own responses can wait behind older commands of other rings,
+which always answer. Reset clears both tag tables, the ring counters, the
+completion queue and the DMA's order FIFO and slots. Commands in flight at
+reset are forgotten, which is why the host memory must be reset with the
+block.
 
 Reset
 -----

@@ -209,7 +209,8 @@ Ring r (0 to 7) has sixteen words at 0x100 + 0x40 * r.
      - [15:0] completions consumed by the host, a free-running count
 
 A write to a configuration register, or a write that sets ``ENABLE``, is
-accepted only while the ring is disabled and ``IDLE``. ``IDLE`` means that every
+accepted only while the ring is disabled and ``IDLE``. ``IDLE`` means that no
+descriptor read of the ring is being prepared or in flight and every
 descriptor fetched from the ring has had its completion written. A refused
 write changes nothing and sets ``CONFIG_ERROR``. Setting ``ENABLE`` is also
 refused when ``SIZE`` is outside 1 to 12 or ``CONTEXT`` is zero. Because a
@@ -219,8 +220,10 @@ can never be rebound under a job that was fetched from it.
 Setting ``ENABLE`` clears ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_TAIL``, ``CQ_HEAD`` and
 ``ERROR``. Writing ``ENABLE`` as one to a ring that is already enabled has no
 effect. Writes to read-only registers and fields are ignored, and
-``CORE_STATE`` of a core at or above ``CORES`` reads as zero. Clearing ``ENABLE`` stops fetching. Jobs already fetched run to the
-end and their completions are written, after which the ring is ``IDLE``.
+``CORE_STATE`` of a core at or above ``CORES`` reads as zero. Clearing
+``ENABLE`` stops fetching. Descriptor reads in flight finish and count as
+fetched, jobs already fetched run to the end and their completions are
+written, after which the ring is ``IDLE``.
 
 Rings and completions
 ---------------------
@@ -231,29 +234,38 @@ queue the record at ``CQ_BASE + 32 * (i mod 2^SIZE)``. The host writes
 descriptors and then ``SQ_TAIL``. It must keep ``SQ_TAIL - SQ_HEAD`` at most
 2^SIZE and must not rewrite a descriptor that has not been fetched.
 
-The block fetches descriptor ``SQ_HEAD`` of an enabled, unaborted ring only
-while
+A descriptor counts as fetched, and ``SQ_HEAD`` increments, once its data
+has arrived in the block. With F = ``SQ_HEAD`` plus the ring's descriptor
+reads in flight, the block reads descriptor F of an enabled ring that is
+neither aborting nor in error only while
 
-* ``SQ_TAIL != SQ_HEAD``, and
-* the jobs fetched but not completed (``SQ_HEAD - CQ_TAIL``) are fewer than the
-  free completion entries (``2^SIZE - (CQ_TAIL - CQ_HEAD)``).
+* ``SQ_TAIL != F``, and
+* the jobs fetched or being fetched but not completed (``F - CQ_TAIL``) are
+  fewer than the free completion entries (``2^SIZE - (CQ_TAIL - CQ_HEAD)``).
 
 Every fetched job therefore has a completion entry reserved, and a ring whose
 host stops consuming completions only stops its own fetching. Rings with
-descriptors to fetch are served round-robin, one descriptor at a time, and
-descriptors are fetched ahead of free cores.
+descriptors to fetch are served round-robin, one descriptor per turn, and
+descriptors are fetched ahead of free cores. At most four descriptors, over
+all rings, wait for a core or have their reads in flight.
 
-Each fetched descriptor gets exactly one completion record. Completions of one
-ring are written in the order its jobs finish, which may differ from the order
-of submission. A job's completion is written only after every host write of
-the job has had its response. ``CQ_TAIL`` increments once the record's write
-response has arrived, and ``IRQ_STATUS`` completion bit r is set when that
+Each fetched descriptor gets exactly one completion record. The completion
+entries of one ring are assigned in the order its jobs finish, which may
+differ from the order of submission. A job's completion is written only after
+every host write of the job has had its response. Up to four completion
+writes, over all rings, are in flight at once, so the records of one ring may
+land in host memory out of entry order. ``CQ_TAIL`` passes entry i once the
+record's write response has arrived and ``CQ_TAIL`` has passed entry i - 1,
+and ``IRQ_STATUS`` completion bit r is set as it passes an entry whose
 response is OKAY.
 
 The phase bit of the record written for completion count i is 1 when
 ``(i >> SIZE)`` is even and 0 when it is odd. The host clears the queue before
 enabling the ring and treats an entry as new when its phase bit differs from
-what it last saw there.
+what it last saw there. It reads entries in order and stops at the first one
+that is not new, because a later entry can turn new first. For example, entry
+5 can show its new phase bit while entry 4 still shows the old one, and
+``CQ_TAIL`` stays at 4 until the write of entry 4 has been answered.
 
 .. list-table:: Descriptor, 64 bytes, little-endian 32-bit words
    :header-rows: 1
@@ -524,8 +536,16 @@ Where accesses meet
   Because a released context is bound to no ring and has no job, only a job
   of another context can meet the sweep, and it gets zeros with a fault
   either way.
-* Completions of different rings are written in the order their jobs finish;
-  the order among rings is free.
+* Completion entries of one ring are assigned in the order its jobs finish,
+  and ``CQ_TAIL`` passes them in entry order. The order in which their writes
+  reach host memory is free, and so is the order among rings.
+* A descriptor read of a ring and a write of ``ABORT`` to it meet on
+  ``SQ_HEAD``. A read whose last data beat arrives after the register write's
+  response is never counted. One whose last beat arrived before it is either
+  counted, and its job then ends like any other job of the ring, or not
+  counted. Which one is free, because the data passes into the block behind
+  older control responses. In both cases ``SQ_HEAD`` counts exactly the
+  descriptors that get a completion.
 
 Host memory traffic
 -------------------
@@ -542,7 +562,8 @@ The block reads descriptors (two beats), programs (the program's beats,
 in order of use, possibly in several bursts), seeds (16 beats for every job),
 and buffers for ``HLOAD`` and ``KEYLOAD``. It writes buffers for ``HSTORE``
 and ``KEYSTORE`` and completion records (one beat). Descriptor and program
-reads may be issued before the job starts.
+reads may be issued before the job starts. Of the 16 outstanding bursts, at
+most four are descriptor reads and at most four are completion writes.
 
 Errors
 ------
@@ -568,26 +589,37 @@ Errors
        is either written and owned by the job's context or left as it was,
        and the completion's fault fields are then free
    * - SLVERR or DECERR on a descriptor read
-     - the descriptor does not count as fetched (``SQ_HEAD`` stays), the ring
-       stops fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit r; its
-       fetched jobs still run and their completions are written
+     - the descriptor does not count as fetched (``SQ_HEAD`` stays), and
+       neither does any later descriptor of the ring whose read was in
+       flight. The ring stops fetching and sets ``ERROR`` and ``IRQ_STATUS``
+       error bit r. Its fetched jobs still run and their completions are
+       written
    * - SLVERR or DECERR on a completion write
-     - the completion counts as written (``CQ_TAIL`` advances), the ring stops
-       fetching and sets ``ERROR`` and ``IRQ_STATUS`` error bit r
+     - the completion counts as written (``CQ_TAIL`` advances), and so do the
+       ring's other completion writes in flight. The ring stops fetching and
+       sets ``ERROR`` and ``IRQ_STATUS`` error bit r. A descriptor read of the
+       ring in flight at that time may or may not count as fetched, and one
+       that counts runs and completes as usual
    * - configuration write to an enabled or busy ring
      - ignored, ``CONFIG_ERROR``
    * - release refused
      - ignored, ``RELEASE_REFUSED``
+
+Every SLVERR or DECERR on a descriptor read or completion write sets
+``ERROR`` and the ring's error bit, also on a read that would not have
+counted anyway.
 
 Abort
 -----
 
 Writing ``ABORT`` to an enabled ring stops its fetching and sets ``ABORTING``.
 The ``ENABLE`` bit of the same write is ignored, and so is ``ABORT`` written to
-a disabled ring and a clear of ``ENABLE`` while ``ABORTING``. A descriptor
-whose read is in flight when the abort arrives is dropped and not counted.
-Its jobs that have not started end ``ABORTED`` without running. Its running
-jobs stop issuing, their DMA and key traffic drains, and they end ``ABORTED``.
+a disabled ring and a clear of ``ENABLE`` while ``ABORTING``. Descriptor reads
+in flight when the abort arrives are waited for, dropped and not counted,
+apart from the race described under Where accesses meet. Completion writes in
+flight finish and count. The ring's jobs that have not started end
+``ABORTED`` without running. Its running jobs stop issuing, their DMA and key
+traffic drains, and they end ``ABORTED``.
 Read bursts of an aborted job are drained and their data discarded. Write
 bursts already issued finish with ``WSTRB`` zero on their remaining beats.
 A job whose end was already reached when the abort arrived completes with its
