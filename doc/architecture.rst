@@ -251,7 +251,12 @@ entry drains from the read buffer, and a write answers with one beat once its
 B has arrived. Every beat carries the tag, an error flag and a last flag. The
 port has no ready, so the dispatcher takes a beat in every cycle one is
 valid. A read that finishes on the bus behind a slower command waits in its
-slot until the slower one has answered.
+slot's own rows of the read buffer until the slower one has answered. Because
+every slot has rows for a whole burst and ``RREADY`` stays high, a younger
+read never blocks an older one. A completion record is written into its
+slot's rows of the write buffer in the cycle the slot is allocated. The
+network response that would have used the buffer's write port then waits a
+cycle in its receive FIFO.
 
 Host port and dispatcher
 ------------------------
@@ -270,8 +275,11 @@ Control tags
 
 Every control command carries a three-bit tag, which the DMA hands back on
 every response beat of the command. The ring engine allocates it from two
-tables of four entries, one per kind of command. An entry holds the command's
-ring and is freed by the command's last response beat.
+tables of four entries, one per kind of command, at the command's choice. An
+entry holds the command's ring. A write tag is freed by the write's response
+beat. A read tag is held one cycle longer and freed in the cycle the
+descriptor is pushed into the buffer or dropped, so that a descriptor always
+counts either as a read in flight or as a buffered entry.
 
 .. list-table::
    :header-rows: 1
@@ -295,12 +303,16 @@ at the first beat after it.
 
 The ring engine builds one command at a time over four cycles. It chooses a
 ring and kind, looks up the entry offset, adds the base and presents the
-command until the DMA takes it. It does not wait for the response, so a new
-command can be chosen in the cycle after the handshake. Writes and reads take
-turns when both are waiting. A write is chosen when the completion
-queue is not empty and a write tag is free. A read is chosen for the next ring
-in round-robin order that passes the fetch rule below, when a read tag is
-free and the buffer's count plus the reads in flight is below four.
+command until the DMA takes it. A chosen command is always presented, even
+when its ring is disabled, aborted or stopped in the meantime, and the
+response decides what happens to it. The builder does not wait for the
+response, so a new command can be chosen in the cycle after the handshake.
+Writes and reads take turns when both are waiting. A write is chosen when the
+completion queue is not empty and a write tag is free. A read is chosen for
+the next ring in round-robin order that passes the fetch rule below, when the
+buffer's count plus the read tags held is below four. Both numbers are
+registers, and a read tag moves to the buffer's count in one clock edge, so
+the sum never undercounts and the buffer never takes a fifth descriptor.
 
 Ring pointers
 ~~~~~~~~~~~~~
@@ -319,7 +331,7 @@ Each ring has two visible counters and two internal ones, all free-running
      - at the push into the descriptor buffer
    * - fetch pointer F
      - ``SQ_HEAD`` plus the ring's reads in flight
-     - up at a read's choice, down when a read is cancelled or dropped
+     - up at a read's choice, down when a read is dropped
    * - ``CQ_TAIL``
      - completion writes answered
      - at a write's response
@@ -328,13 +340,19 @@ Each ring has two visible counters and two internal ones, all free-running
      - up at a write's choice
 
 A ring is fetched from while it is enabled, neither aborting nor in error,
-``SQ_TAIL != F`` and ``F - CQ_HEAD < 2^SIZE``. Because F counts the reads in
-flight, each of them already holds its completion entry. For example, with
-``SIZE`` = 2, ``SQ_TAIL`` = 6, ``CQ_HEAD`` = ``CQ_TAIL`` = 0, ``SQ_HEAD`` = 1
+``SQ_TAIL != F`` and ``F - CQ_HEAD < 2^SIZE``, all modulo 2^16. Because F
+counts the reads in flight, each of them already holds its completion entry.
+For example, with ``SIZE`` = 2, ``SQ_TAIL`` = 5, ``CQ_HEAD`` = ``CQ_TAIL`` = 0,
+``SQ_HEAD`` = 1
 and two reads in flight (F = 3), one more read may go. After it F is 4, and
 the ring waits until the host consumes a completion. The rule is computed
 from registered counters, which is safe because no second choice comes within
 four cycles of the first.
+
+F has one source of increments (a choice) and one of decrements (a drop), and
+both can fall in one cycle. That happens when a read of ring r fails while a
+new read of r is chosen, because ``ERROR`` is set only in the next cycle. F
+then stays as it is, and the new read is dropped in its own push cycle.
 
 A ring is ``IDLE`` when ``F == SQ_HEAD == CQ_TAIL``. F moves in the cycle of
 the choice, so a ring stops being idle before its read leaves the dispatcher.
@@ -359,19 +377,19 @@ A read is dropped instead of pushed when its response has an error or its
 ring is aborting or in error in the push cycle. A dropped read frees its
 reservation and moves F down, and ``SQ_HEAD`` stays. ``ABORTING`` and
 ``ERROR`` only clear once the ring is idle, so the reads a ring drops are
-always its newest ones and ``SQ_HEAD`` never skips a descriptor. The builder
-also cancels a read whose ring was disabled, aborted or stopped between the
-choice and the cycle it would present it. A command already presented is
-never withdrawn.
+always its newest ones and ``SQ_HEAD`` never skips a descriptor. A read of a
+ring that was disabled after its choice is pushed and counted like any other.
 
 Completion writes
 ~~~~~~~~~~~~~~~~~
 
 A write is chosen by popping the completion queue. It goes to entry W mod
 2^SIZE with the phase bit of count W, and W increments. The write is posted,
-and the builder goes on with the next command. The response increments the ring's
-``CQ_TAIL`` and sets the ring's completion interrupt bit if it is OKAY, or
-sets ``ERROR`` and the ring's error bit if it is not.
+and the builder goes on with the next command. Every response increments the
+ring's ``CQ_TAIL``, then sets the ring's completion interrupt bit if it is
+OKAY, or ``ERROR`` and the ring's error bit if it is not. All three show in
+the same cycle. A failed write must still count, or ``CQ_TAIL`` would stay
+below ``SQ_HEAD`` and the ring would never become idle.
 
 A ring's entries are assigned in the order its records leave the completion
 queue, which is the order its jobs ended. Several of them can be in flight,
@@ -414,7 +432,10 @@ Abort, disable and errors
      - ``ERROR``, error interrupt, fetched jobs run and complete
 
 Every control response with an error sets ``ERROR`` and the ring's error
-interrupt bit, even on a read that would have been dropped anyway. A read
+interrupt bit, even on a read that would have been dropped anyway. The abort
+of buffered and running jobs follows the ``ABORTING`` level, not the abort
+write, so a descriptor pushed in the cycle of the write is retired like the
+others. A read
 whose data is on the bus just before the abort register write can be pushed
 or dropped, depending on how long it waited behind older responses. In both
 cases ``SQ_HEAD`` counts exactly the descriptors that get a completion.
@@ -426,6 +447,12 @@ which always answer. Reset clears both tag tables, the ring counters, the
 completion queue and the DMA's order FIFO and slots. Commands in flight at
 reset are forgotten, which is why the host memory must be reset with the
 block.
+
+With at most four descriptors buffered or in flight, fetch delivers at most
+four jobs per host read latency L. Eight cores at 90% busy need a job every
+T / 7.2 cycles for a mean job time T, so fetch keeps up while T is at least
+1.8 L. The tests' host memory answers in 1 to 60 cycles, and a job of
+``multicore_c8`` takes about 4,600 cycles.
 
 Reset
 -----

@@ -133,3 +133,53 @@ Second review
        seed tables, with one multiplier per lane.
      - ``sr6_small_then_large``: none of the lanes' 1,029 idle cycles between
        the jobs is spent waiting for seeds (``make test``)
+
+Pipelined control port
+----------------------
+
+The control port was changed to keep up to four descriptor reads and four
+completion writes in flight, with tagged responses in command order. The
+changed design was reviewed the same way before its RTL was written. The
+review's questions on the DMA's buffers, abort and key loads found no fault
+in the existing RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Every core holds two jobs, four reads are in flight and the buffer is
+       empty. A read tag is freed at its last beat, a cycle before its
+       descriptor shows in the buffer's count, so a new read is chosen and
+       its descriptor later lands in a full buffer.
+     - high
+     - A read tag is freed in the cycle its descriptor is pushed or dropped,
+       so every descriptor counts either as a read tag or as a buffered
+       entry.
+     - ``ctl_full_queue``, ``multicore_c8``; the dispatcher's checker
+       asserts that read tags plus buffered entries never exceed four
+   * - A read chosen for ring 0 is cancelled when ``ABORT`` arrives before it
+       is presented, while an older read of ring 0 is dropped in the same
+       cycle. F must fall by two, and the cancelled read's tag and buffer
+       reservation are never returned, so fetch stops on every ring.
+     - high
+     - No cancel. A chosen read is always presented, and its response is
+       pushed or dropped like any other. F then moves by at most one up and
+       one down in a cycle.
+     - ``ctl_abort``, ``ctl_disable``, ``ctl_bus_error``; the checker
+       asserts F against ``SQ_HEAD`` and the reads in flight per ring
+   * - The fetch rule's example had ``SQ_TAIL`` = 6 with ``SIZE`` = 2 and
+       ``SQ_HEAD`` = 1, which the host rule forbids.
+     - low
+     - The example uses ``SQ_TAIL`` = 5.
+     - document only
+   * - One failing completion write leaves ``CQ_TAIL`` below ``SQ_HEAD`` for
+       good if the failure is not counted, so the ring never becomes idle,
+       an abort never ends and its context can never be released.
+     - low
+     - Every write response increments ``CQ_TAIL``, then sets the completion
+       bit or ``ERROR`` and the error bit.
+     - ``ctl_bus_error``, ``ring_bus_error``

@@ -221,9 +221,11 @@ Setting ``ENABLE`` clears ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_TAIL``, ``CQ_HEAD`` and
 ``ERROR``. Writing ``ENABLE`` as one to a ring that is already enabled has no
 effect. Writes to read-only registers and fields are ignored, and
 ``CORE_STATE`` of a core at or above ``CORES`` reads as zero. Clearing
-``ENABLE`` stops fetching. Descriptor reads in flight finish and count as
-fetched, jobs already fetched run to the end and their completions are
-written, after which the ring is ``IDLE``.
+``ENABLE`` stops fetching. A descriptor read that the block had already
+chosen may still issue its AR after the clear. Every descriptor read of the
+ring that issues counts as fetched unless its response has an error. Jobs
+already fetched run to the end and their completions are written, after
+which the ring is ``IDLE``.
 
 Rings and completions
 ---------------------
@@ -240,10 +242,14 @@ reads in flight, the block reads descriptor F of an enabled ring that is
 neither aborting nor in error only while
 
 * ``SQ_TAIL != F``, and
-* the jobs fetched or being fetched but not completed (``F - CQ_TAIL``) are
-  fewer than the free completion entries (``2^SIZE - (CQ_TAIL - CQ_HEAD)``).
+* the jobs fetched or being fetched and not yet consumed by the host
+  (``F - CQ_HEAD``) are fewer than 2^SIZE.
 
-Every fetched job therefore has a completion entry reserved, and a ring whose
+All pointer arithmetic is modulo 2^16. The host may consume an entry as soon
+as its phase bit is new, before its write has been answered, so ``CQ_HEAD``
+can run ahead of ``CQ_TAIL``. That is legal, and the rule above still holds
+because ``CQ_HEAD`` never passes F. Every fetched job therefore has a
+completion entry reserved, and a ring whose
 host stops consuming completions only stops its own fetching. Rings with
 descriptors to fetch are served round-robin, one descriptor per turn, and
 descriptors are fetched ahead of free cores. At most four descriptors, over
@@ -256,8 +262,10 @@ every host write of the job has had its response. Up to four completion
 writes, over all rings, are in flight at once, so the records of one ring may
 land in host memory out of entry order. ``CQ_TAIL`` passes entry i once the
 record's write response has arrived and ``CQ_TAIL`` has passed entry i - 1,
-and ``IRQ_STATUS`` completion bit r is set as it passes an entry whose
-response is OKAY.
+whether the response is OKAY or not. ``IRQ_STATUS`` completion bit r is set
+as it passes an entry whose response is OKAY. The delays from a write of
+``SQ_TAIL`` to the descriptor's AR and from a B response to ``CQ_TAIL`` and
+``IRQ_STATUS`` have no stated bound.
 
 The phase bit of the record written for completion count i is 1 when
 ``(i >> SIZE)`` is even and 0 when it is odd. The host clears the queue before
@@ -540,12 +548,16 @@ Where accesses meet
   and ``CQ_TAIL`` passes them in entry order. The order in which their writes
   reach host memory is free, and so is the order among rings.
 * A descriptor read of a ring and a write of ``ABORT`` to it meet on
-  ``SQ_HEAD``. A read whose last data beat arrives after the register write's
-  response is never counted. One whose last beat arrived before it is either
-  counted, and its job then ends like any other job of the ring, or not
-  counted. Which one is free, because the data passes into the block behind
-  older control responses. In both cases ``SQ_HEAD`` counts exactly the
-  descriptors that get a completion.
+  ``SQ_HEAD``. A read whose last R beat is handshaken in or after the cycle
+  of the register write's B handshake is never counted. One whose last beat
+  came earlier is either counted or not. Which one is free, because the data
+  passes into the block behind older control responses. A descriptor counted
+  this way completes ``ABORTED`` (``DESC_ERROR`` if it is invalid) like the
+  ring's other jobs that had not ended, and so does one counted or handed to
+  a core in the cycle of the abort. In every case ``SQ_HEAD`` counts exactly
+  the descriptors that get a completion.
+* An ``IRQ_STATUS`` bit set by an event in the same cycle as a write of one
+  clears it stays set.
 
 Host memory traffic
 -------------------
@@ -607,7 +619,12 @@ Errors
 
 Every SLVERR or DECERR on a descriptor read or completion write sets
 ``ERROR`` and the ring's error bit, also on a read that would not have
-counted anyway.
+counted anyway. A failing completion write increments ``CQ_TAIL`` and sets
+``ERROR`` and the error bit in the same cycle. Its entry holds either the old
+record or the new one, which is free, while later entries of the ring can
+turn new. Once ``ERROR`` is set the host should wait for ``IDLE`` and take
+``CQ_TAIL`` as the end of the written entries. It then reads every entry
+below it, accepting that the entry of a failed write may be stale.
 
 Abort
 -----
@@ -625,6 +642,9 @@ bursts already issued finish with ``WSTRB`` zero on their remaining beats.
 A job whose end was already reached when the abort arrived completes with its
 own status. Every fetched job still gets exactly one completion. When the last
 one is written, ``ENABLE`` and ``ABORTING`` clear and the ring is ``IDLE``.
+They clear one cycle after ``IDLE`` is set, so one read of ``STATUS`` can show
+``IDLE`` with ``ENABLED`` and ``ABORTING`` still set. The host waits for
+``ABORTING`` to read 0.
 Jobs of other rings, on the same cores or not, are not affected.
 
 Interrupt
