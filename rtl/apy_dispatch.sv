@@ -66,15 +66,17 @@ module apy_dispatch
   localparam int unsigned SWEEP_GUARD_W = $clog2(SWEEP_GUARD + 1);
 
   // Ring engine
-  logic         [RINGS-1:0] ring_aborting;
-  logic                     ring_buf_push_valid;
-  logic                     buf_ring_push_ready;
-  fetched_job_t             ring_buf_push_job;
-  logic                     cq_ring_valid;
-  logic                     ring_cq_pop;
-  compl_entry_t             cq_ring_entry;
+  logic         [               RINGS-1:0] ring_aborting;
+  logic                                    ring_buf_push_valid;
+  fetched_job_t                            ring_buf_push_job;
+  logic                                    cq_ring_valid;
+  logic                                    ring_cq_pop;
+  compl_entry_t                            cq_ring_entry;
+  logic         [$clog2(DESC_DEPTH+1)-1:0] desc_count;
 
-  apy_dispatch_ring u_ring (
+  apy_dispatch_ring #(
+      .DESC_DEPTH(DESC_DEPTH)
+  ) u_ring (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_disp_ring_cfg     (regs_disp_ring_cfg),
@@ -90,19 +92,22 @@ module apy_dispatch
       .dma_disp_rsp_valid     (dma_disp_rsp_valid),
       .dma_disp_rsp           (dma_disp_rsp),
       .ring_buf_push_valid    (ring_buf_push_valid),
-      .buf_ring_push_ready    (buf_ring_push_ready),
       .ring_buf_push_job      (ring_buf_push_job),
+      .buf_ring_count         (desc_count),
       .cq_ring_valid          (cq_ring_valid),
       .ring_cq_pop            (ring_cq_pop),
       .cq_ring_entry          (cq_ring_entry),
       .ring_aborting          (ring_aborting)
   );
 
-  // Descriptor buffer
-  logic                                    head_valid;
-  logic                                    head_pop;
-  fetched_job_t                            head;
-  logic         [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  // Descriptor buffer. Every push has an entry reserved by its read, so the
+  // ready is read only by the bound checker.
+  logic         head_valid;
+  logic         head_pop;
+  fetched_job_t head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         buf_ring_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   apy_fifo #(
       .WIDTH($bits(fetched_job_t)),
@@ -423,8 +428,8 @@ module apy_dispatch
   assign disp_core_abort_valid  = abort_valid_q;
   assign disp_core_abort_job_id = abort_job_id_q;
 
-  // One-hot grants and the buffer count are not needed here
-  logic unused_counts;
-  assign unused_counts = ^{desc_count, idle_grant, open_grant};
+  // One-hot grants are not needed here
+  logic unused_grants;
+  assign unused_grants = ^{idle_grant, open_grant};
 
 endmodule

@@ -91,6 +91,7 @@ module apy_dma_issue
   logic       [CORE_REQUESTERS-1:0][     ENTRY_W-1:0] entry_q;
   logic       [CORE_REQUESTERS-1:0][             7:0] ctx_q;
   logic                                               ctl_write_q;
+  logic       [      CTL_TAG_W-1:0]                   ctl_tag_q;
   logic       [         BEAT_W-1:0]                   ctl_data_q;
   logic                                               ctl_accept;
   logic                                               running_q;
@@ -198,8 +199,10 @@ module apy_dma_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_write_q <= 1'b0;
+      ctl_tag_q   <= '0;
     end else if (ctl_accept) begin
       ctl_write_q <= disp_dma_ctl.write;
+      ctl_tag_q   <= disp_dma_ctl.tag;
     end
   end
 
@@ -332,6 +335,7 @@ module apy_dma_issue
       issue_info.write    = ctl_write_q;
       issue_info.ctl      = 1'b1;
       issue_info.ctl_last = split_last[CTL];
+      issue_info.ctl_tag  = ctl_tag_q;
       issue_info.op       = ctl_write_q ? DMA_HSTORE : DMA_HLOAD;
     end else begin
       issue_info.write  = op_is_write(op_q[issue_core_requester]);

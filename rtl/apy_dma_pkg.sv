@@ -24,23 +24,24 @@ package apy_dma_pkg;
   localparam int unsigned PAGE_BEATS = 1 << PAGE_BEAT_W;
 
   localparam int unsigned LAND_W = $clog2(apy_pkg::LANDING_CREDITS + 1);
-  localparam int unsigned CTL_ORDER_DEPTH = 4;
+  localparam int unsigned CTL_ORDER_DEPTH = 10;
   localparam int unsigned W_FIFO_DEPTH = 4;
   localparam int unsigned LOCAL_W = 16;
 
   // One burst in flight
   typedef struct packed {
-    logic                   write;
-    logic                   ctl;
-    logic                   ctl_last;
-    apy_pkg::dma_op_e       op;
-    logic [3:0]             core;
-    logic                   job_id;
-    logic [ENTRY_W-1:0]     entry;
-    logic [HOST_BEAT_W-1:0] host_beat;
-    logic [BURST_LEN_W-1:0] len;
-    logic [LOCAL_W-1:0]     local_addr;
-    logic [7:0]             ctx;
+    logic                          write;
+    logic                          ctl;
+    logic                          ctl_last;
+    logic [apy_pkg::CTL_TAG_W-1:0] ctl_tag;
+    apy_pkg::dma_op_e              op;
+    logic [3:0]                    core;
+    logic                          job_id;
+    logic [ENTRY_W-1:0]            entry;
+    logic [HOST_BEAT_W-1:0]        host_beat;
+    logic [BURST_LEN_W-1:0]        len;
+    logic [LOCAL_W-1:0]            local_addr;
+    logic [7:0]                    ctx;
   } slot_info_t;
 
   // Key write acknowledge or key read fault, reported against a command

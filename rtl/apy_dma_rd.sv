@@ -118,6 +118,9 @@ module apy_dma_rd
   logic                                                   ctl_last;
   logic                                                   ctl_error;
   logic                                                   ctl_error_acc_q;
+  logic      [            CTL_TAG_W-1:0]                  ctl_tag_s1;
+  logic      [            CTL_TAG_W-1:0]                  ctl_tag_s2;
+  logic      [            CTL_TAG_W-1:0]                  disp_tag_q;
   logic                                                   ctl_valid_s1;
   logic                                                   ctl_read_s1;
   logic                                                   ctl_error_s1;
@@ -428,6 +431,9 @@ module apy_dma_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_error_acc_q <= 1'b0;
+      ctl_tag_s1      <= '0;
+      ctl_tag_s2      <= '0;
+      disp_tag_q      <= '0;
       ctl_valid_s1    <= 1'b0;
       ctl_read_s1     <= 1'b0;
       ctl_error_s1    <= 1'b0;
@@ -444,17 +450,20 @@ module apy_dma_rd
       if (ctl_read_fire || ctl_write_fire) begin
         ctl_error_acc_q <= ctl_last ? 1'b0 : ctl_error;
         ctl_read_s1     <= ctl_read_fire;
+        ctl_tag_s1      <= issue_slot_info[ctl_head].ctl_tag;
         ctl_error_s1    <= ctl_error;
         ctl_last_s1     <= ctl_last;
       end
       ctl_valid_s2 <= ctl_valid_s1;
       if (ctl_valid_s1) begin
         ctl_read_s2  <= ctl_read_s1;
+        ctl_tag_s2   <= ctl_tag_s1;
         ctl_error_s2 <= ctl_error_s1;
         ctl_last_s2  <= ctl_last_s1;
       end
       disp_valid_q <= ctl_valid_s2;
       if (ctl_valid_s2) begin
+        disp_tag_q   <= ctl_tag_s2;
         disp_error_q <= ctl_error_s2;
         disp_last_q  <= ctl_last_s2;
       end
@@ -466,6 +475,11 @@ module apy_dma_rd
   end
 
   assign dma_disp_rsp_valid = disp_valid_q;
-  assign dma_disp_rsp       = '{error: disp_error_q, last: disp_last_q, data: disp_data_q};
+  assign dma_disp_rsp = '{
+          tag: disp_tag_q,
+          error: disp_error_q,
+          last: disp_last_q,
+          data: disp_data_q
+      };
 
 endmodule

@@ -210,18 +210,23 @@ package apy_pkg;
     logic [7:0]              ctx;
   } dma_cmd_t;
 
-  // Dispatcher control port of the DMA
+  // Dispatcher control port of the DMA. Tags 0 to 3 are descriptor reads and
+  // 4 to 7 completion writes.
+  localparam int unsigned CTL_TAG_W = 3;
+
   typedef struct packed {
-    logic         write;
-    logic [63:0]  host_addr;
-    logic [1:0]   beats;
-    logic [255:0] data;
+    logic                 write;
+    logic [CTL_TAG_W-1:0] tag;
+    logic [63:0]          host_addr;
+    logic [1:0]           beats;
+    logic [255:0]         data;
   } ctl_cmd_t;
 
   typedef struct packed {
-    logic         error;
-    logic         last;
-    logic [255:0] data;
+    logic [CTL_TAG_W-1:0] tag;
+    logic                 error;
+    logic                 last;
+    logic [255:0]         data;
   } ctl_rsp_t;
 
   // Sequencer to compute pipeline
