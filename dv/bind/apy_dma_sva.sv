@@ -60,6 +60,8 @@ module apy_dma_sva
     input logic  [      CORES-1:0][LAND_W-1:0] land_count,
     input logic  [      CORES-1:0][       1:0] abort_pending,
     input logic  [BURST_SLOTS-1:0]             slot_aborted,
+    input logic  [BURST_SLOTS-1:0]             slot_live,
+    input slot_info_t [BURST_SLOTS-1:0]        slot_info,
     input logic  [     SLOT_W-1:0]             w_head_slot,
     input logic                                ar_push,
     input logic                                ar_push_ready,
@@ -331,6 +333,19 @@ module apy_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n) ctl_push |-> ctl_push_ready)
   else $error("control order queue overflow");
 
+  // Control bursts: eight at most, one per command in flight, and never aborted
+  logic [BURST_SLOTS-1:0] ctl_slot;
+
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_ctl_slot
+    assign ctl_slot[s] = slot_live[s] && slot_info[s].ctl;
+
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_slot[s] |-> !slot_aborted[s])
+    else $error("control burst in slot %0d marked aborted", s);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ctl_slot) <= 8)
+  else $error("more than eight control bursts hold tracking slots");
+
   assert property (@(posedge clk) disable iff (!rst_n) noc_dma_rsp_valid |-> rsp_push_ready)
   else $error("response receive FIFO overflow");
 
@@ -365,6 +380,8 @@ bind apy_dma apy_dma_sva #(
     .land_count        (u_issue.land_q),
     .abort_pending     (u_cmd.abort_pending_q),
     .slot_aborted      (u_issue.slot_aborted_q),
+    .slot_live         (u_issue.slot_live_q),
+    .slot_info         (u_issue.slot_info_q),
     .w_head_slot       (u_wr.w_head.slot),
     .ar_push           (u_rd.ar_push),
     .ar_push_ready     (u_rd.ar_push_ready),
