@@ -18,6 +18,18 @@ module apy_rr_arb #(
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
 
+  // Bit i is set when any bit below i is set. The OR is built as a tree of
+  // log2(N) levels, because a borrow chain from request - 1 was mapped as a
+  // ripple and put the arbiter on the critical paths of its users.
+  function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
+    logic [N:0] seen;
+    seen = {bits, 1'b0};
+    for (int unsigned step = 1; step < N; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return seen[N-1:0];
+  endfunction
+
   // Requests above the last winner go first. We keep the winner's index rather than the mask,
   // so that the late advance loads a few bits only. Reset to the top index leaves the mask
   // empty, which grants as a full mask does.
@@ -30,8 +42,8 @@ module apy_rr_arb #(
   assign masked_request = request & mask;
 
   // Lowest set bit of each request vector
-  assign masked_grant = masked_request & ~(masked_request - 1'b1);
-  assign plain_grant = request & ~(request - 1'b1);
+  assign masked_grant = masked_request & ~any_below(masked_request);
+  assign plain_grant = request & ~any_below(request);
   assign grant = (masked_request != '0) ? masked_grant : plain_grant;
 
   // The grant has at most one bit set, so its index is an OR of the set positions
