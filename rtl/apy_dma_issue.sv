@@ -53,11 +53,9 @@ module apy_dma_issue
   localparam int unsigned CORE_REQUESTERS = 2 * CORES;
   localparam int unsigned REQUESTERS = CORE_REQUESTERS + 1;
   localparam int unsigned CTL = CORE_REQUESTERS;
-  localparam int unsigned REQ_W = $clog2(REQUESTERS);
   localparam int unsigned CORE_REQ_W = $clog2(CORE_REQUESTERS);
   localparam int unsigned ARB_W = $clog2(CORES + 1);
   localparam int unsigned CORE_W = 4;
-  localparam int unsigned CORE_IDX_W = (CORES > 1) ? $clog2(CORES) : 1;
   localparam int unsigned LAND_SUM_W = LAND_W + 2;
 
   // Splitters, the last one serves the control port
@@ -100,19 +98,24 @@ module apy_dma_issue
   logic       [          CORES-1:0]                   current_empty;
   logic       [            CORES:0]                   issue_request;
   logic       [            CORES:0]                   issue_grant;
+  // the grant picks the offer itself
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [          ARB_W-1:0]                   issue_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [          CORES-1:0]                   pick_seed;
+  logic       [          CORES-1:0]                   core_go;
   logic                                               issue_fire;
   logic                                               issue_blocked;
   logic                                               issue_ctl;
-  logic       [          REQ_W-1:0]                   issue_requester;
-  logic       [     CORE_REQ_W-1:0]                   issue_core_requester;
   slot_info_t                                         issue_info;
-  logic       [    HOST_BEAT_W-1:0]                   issue_host_beat;
-  logic       [    BURST_LEN_W-1:0]                   issue_len;
-  logic       [        LOCAL_W-1:0]                   issue_local;
   logic                                               issue_last;
-  logic                                               issue_lands;
+
+  // Burst each core offers, current or seed, chosen before arbitration. The
+  // control port's burst is offer CORES.
+  slot_info_t [            CORES:0]                   offer_info;
+  logic       [            CORES:0]                   offer_last;
+  logic       [          CORES-1:0]                   offer_lands;
+  logic       [          CORES-1:0]                   store_issue;
 
   // Slots and credits
   slot_info_t [    BURST_SLOTS-1:0]                   slot_info_q;
@@ -232,12 +235,9 @@ module apy_dma_issue
   // waiting, its reservations leave one credit spare. The flags are registered
   // and cover the slot allocated in the cycle before.
   always_comb begin
-    store_next = '0;
+    store_next = store_issue;
     for (int s = 0; s < BURST_SLOTS; s++) begin
       if (slot_live_q[s]) store_next = store_next | slot_store_core_q[s];
-    end
-    if (issue_fire && !issue_ctl && (issue_info.op == DMA_HSTORE)) begin
-      store_next[issue_info.core[CORE_IDX_W-1:0]] = 1'b1;
     end
   end
 
@@ -248,16 +248,29 @@ module apy_dma_issue
 
   assign land_spare = cmd_issue_notice_wait | store_spare_q;
 
-  // Resources each core requester needs for its next burst
+  // Resources each core requester needs for its next burst. The landing test
+  // is made against the count with and without the pending take, and take_q
+  // only picks the answer, to keep the subtraction off the arbiter's inputs.
   for (genvar r = 0; r < CORE_REQUESTERS; r++) begin : g_can
     localparam int unsigned CORE = r % CORES;
-    logic lands;
-    logic land_ok;
-    logic prog_ok;
+    logic [LAND_W-1:0] len;
+    logic [LAND_W-1:0] land_less_take;
+    logic [       3:0] land_enough;
+    logic              lands;
+    logic              land_ok;
+    logic              prog_ok;
+
+    assign len = LAND_W'(split_len[r]);
+    assign land_less_take = land_q[CORE] - 1'b1;
+
+    // Indexed by {spare, take}
+    assign land_enough[0] = land_q[CORE] >= len;
+    assign land_enough[1] = land_less_take >= len;
+    assign land_enough[2] = land_q[CORE] > len;
+    assign land_enough[3] = land_less_take > len;
 
     assign lands = op_lands(op_q[r]);
-    assign land_ok = !lands || (land_spare[CORE] ? (land_free[CORE] > LAND_W'(split_len[r])) :
-        (land_free[CORE] >= LAND_W'(split_len[r])));
+    assign land_ok = !lands || land_enough[{land_spare[CORE], take_q[CORE]}];
     assign prog_ok = (op_q[r] != DMA_PROG) || !prog_busy_q[CORE];
     assign can_issue[r] = split_ready[r] && land_ok && prog_ok;
   end
@@ -274,6 +287,52 @@ module apy_dma_issue
 
   assign issue_request[CORES] = slot_free_any && split_ready[CTL];
 
+  // Each core's offer is chosen beside the arbiter, which then only picks a core
+  for (genvar c = 0; c < CORES; c++) begin : g_offer
+    localparam int unsigned SEED = CORES + c;
+    localparam int unsigned CURRENT = c;
+
+    always_comb begin
+      offer_info[c]      = '0;
+      offer_info[c].core = CORE_W'(c);
+      if (pick_seed[c]) begin
+        offer_info[c].write      = op_is_write(op_q[SEED]);
+        offer_info[c].op         = op_q[SEED];
+        offer_info[c].job_id     = job_id_q[SEED];
+        offer_info[c].entry      = entry_q[SEED];
+        offer_info[c].ctx        = ctx_q[SEED];
+        offer_info[c].host_beat  = split_host_beat[SEED];
+        offer_info[c].len        = split_len[SEED];
+        offer_info[c].local_addr = split_local[SEED];
+        offer_last[c]            = split_last[SEED];
+      end else begin
+        offer_info[c].write      = op_is_write(op_q[CURRENT]);
+        offer_info[c].op         = op_q[CURRENT];
+        offer_info[c].job_id     = job_id_q[CURRENT];
+        offer_info[c].entry      = entry_q[CURRENT];
+        offer_info[c].ctx        = ctx_q[CURRENT];
+        offer_info[c].host_beat  = split_host_beat[CURRENT];
+        offer_info[c].len        = split_len[CURRENT];
+        offer_info[c].local_addr = split_local[CURRENT];
+        offer_last[c]            = split_last[CURRENT];
+      end
+    end
+
+    assign offer_lands[c] = op_lands(offer_info[c].op);
+  end
+
+  always_comb begin
+    offer_info[CORES]            = '0;
+    offer_info[CORES].host_beat  = split_host_beat[CTL];
+    offer_info[CORES].len        = split_len[CTL];
+    offer_info[CORES].local_addr = split_local[CTL];
+    offer_info[CORES].write      = ctl_write_q;
+    offer_info[CORES].ctl        = 1'b1;
+    offer_info[CORES].ctl_last   = split_last[CTL];
+    offer_info[CORES].op         = ctl_write_q ? DMA_HSTORE : DMA_HLOAD;
+    offer_last[CORES]            = split_last[CTL];
+  end
+
   // No burst issues for a core in the cycle of its abort. The abort is applied
   // after the choice, to keep it off the arbiter, and that cycle issues nothing.
   apy_rr_arb #(
@@ -287,63 +346,32 @@ module apy_dma_issue
       .grant_index(issue_index)
   );
 
+  // The grant has at most one bit set, so a core issues when it holds the
+  // grant and has no abort, and the control port whenever it holds the grant.
+  assign core_go = issue_grant[CORES-1:0] & ~core_dma_abort_valid;
   assign issue_blocked = (issue_grant[CORES-1:0] & core_dma_abort_valid) != '0;
-  assign issue_fire = (issue_request != '0) && !issue_blocked;
+  assign issue_fire = (core_go != '0) || issue_grant[CORES];
   assign issue_ctl = issue_grant[CORES];
 
+  for (genvar c = 0; c < CORES; c++) begin : g_issue
+    assign split_issue[c] = core_go[c] && !pick_seed[c];
+    assign split_issue[CORES+c] = core_go[c] && pick_seed[c];
+    assign store_issue[c] = core_go[c] && (offer_info[c].op == DMA_HSTORE);
+  end
+
+  assign split_issue[CTL] = issue_ctl;
+
+  // Slot record of the granted burst, an OR of the offers under the one-hot
+  // grant. It is only used with issue_fire, so the abort does not gate it.
   always_comb begin
-    issue_requester      = REQ_W'(CTL);
-    issue_core_requester = '0;
-    for (int c = 0; c < CORES; c++) begin
-      if (issue_grant[c]) begin
-        issue_requester      = pick_seed[c] ? REQ_W'(CORES + c) : REQ_W'(c);
-        issue_core_requester = pick_seed[c] ? CORE_REQ_W'(CORES + c) : CORE_REQ_W'(c);
-      end
+    issue_info = '0;
+    issue_last = 1'b0;
+    for (int k = 0; k <= CORES; k++) begin
+      issue_info = issue_info | (offer_info[k] & {$bits(slot_info_t){issue_grant[k]}});
+      issue_last = issue_last | (offer_last[k] && issue_grant[k]);
     end
   end
 
-  for (genvar r = 0; r < REQUESTERS; r++) begin : g_issue
-    assign split_issue[r] = issue_fire && (issue_requester == REQ_W'(r));
-  end
-
-  // Splitter state of the granted requester
-  always_comb begin
-    issue_host_beat = '0;
-    issue_len       = '0;
-    issue_local     = '0;
-    issue_last      = 1'b0;
-    for (int r = 0; r < REQUESTERS; r++) begin
-      if (split_issue[r]) begin
-        issue_host_beat = split_host_beat[r];
-        issue_len       = split_len[r];
-        issue_local     = split_local[r];
-        issue_last      = split_last[r];
-      end
-    end
-  end
-
-  // Slot record of the granted burst
-  always_comb begin
-    issue_info            = '0;
-    issue_info.host_beat  = issue_host_beat;
-    issue_info.len        = issue_len;
-    issue_info.local_addr = issue_local;
-    if (issue_ctl) begin
-      issue_info.write    = ctl_write_q;
-      issue_info.ctl      = 1'b1;
-      issue_info.ctl_last = split_last[CTL];
-      issue_info.op       = ctl_write_q ? DMA_HSTORE : DMA_HLOAD;
-    end else begin
-      issue_info.write  = op_is_write(op_q[issue_core_requester]);
-      issue_info.op     = op_q[issue_core_requester];
-      issue_info.core   = CORE_W'(issue_index);
-      issue_info.job_id = job_id_q[issue_core_requester];
-      issue_info.entry  = entry_q[issue_core_requester];
-      issue_info.ctx    = ctx_q[issue_core_requester];
-    end
-  end
-
-  assign issue_lands = issue_fire && !issue_ctl && op_lands(issue_info.op);
   assign issue_cmd_burst_valid = issue_fire && !issue_ctl;
   assign issue_cmd_burst_entry = issue_info.entry;
   assign issue_cmd_burst_last = issue_last;
@@ -382,10 +410,7 @@ module apy_dma_issue
       if (!rst_n) begin
         slot_store_core_q[s] <= '0;
       end else if (alloc) begin
-        slot_store_core_q[s] <= '0;
-        if (!issue_ctl && (issue_info.op == DMA_HSTORE)) begin
-          slot_store_core_q[s][issue_info.core[CORE_IDX_W-1:0]] <= 1'b1;
-        end
+        slot_store_core_q[s] <= store_issue;
       end
     end
 
@@ -429,7 +454,8 @@ module apy_dma_issue
 
   // Landing credits and program order per core. A credit taken by the output
   // is subtracted one cycle late, to keep the output's arbitration off this
-  // adder, so every check looks at the count less that pending take.
+  // adder, so every check looks at the count less that pending take. The count
+  // less the offered length is formed before the grant, which then picks it.
   for (genvar c = 0; c < CORES; c++) begin : g_core
     logic reserve;
     logic prog_issue;
@@ -437,18 +463,21 @@ module apy_dma_issue
     // The carry bits only matter if the count leaves its range, which the
     // bound checker watches on land_q.
     /* verilator lint_off UNUSEDSIGNAL */
+    logic [LAND_SUM_W-1:0] land_kept;
+    logic [LAND_SUM_W-1:0] land_reserved;
     logic [LAND_SUM_W-1:0] land_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign reserve = issue_lands && (issue_index == ARB_W'(c));
-    assign land_next = LAND_SUM_W'(land_q[c]) + LAND_SUM_W'(core_dma_land_credit[c]) +
-        LAND_SUM_W'(refund_q[c]) - LAND_SUM_W'(take_q[c]) -
-        (reserve ? LAND_SUM_W'(issue_info.len) : '0);
+    assign reserve = core_go[c] && offer_lands[c];
+    assign land_kept = LAND_SUM_W'(land_q[c]) + LAND_SUM_W'(core_dma_land_credit[c]) +
+        LAND_SUM_W'(refund_q[c]) - LAND_SUM_W'(take_q[c]);
+    assign land_reserved = land_kept - LAND_SUM_W'(offer_info[c].len);
+    assign land_next = reserve ? land_reserved : land_kept;
     assign land_free[c] = land_q[c] - LAND_W'(take_q[c]);
 
     // Program beats must reach the sequencer in order, so one program burst
     // per core is in flight at a time.
-    assign prog_issue = reserve && (issue_info.op == DMA_PROG);
+    assign prog_issue = reserve && (offer_info[c].op == DMA_PROG);
     always_comb begin
       prog_free = 1'b0;
       for (int s = 0; s < BURST_SLOTS; s++) begin

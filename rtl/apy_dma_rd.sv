@@ -105,7 +105,10 @@ module apy_dma_rd
   logic      [               SLOT_W-1:0]                  pair_slot_q;
   flit_hdr_t                                              pair_hdr_q;
   flit_hdr_t                                              net_hdr;
+  flit_hdr_t [          BURST_SLOTS-1:0]                  slot_hdr;
+  logic      [          BURST_SLOTS-1:0]                  slot_key;
   logic      [          BURST_SLOTS-1:0][    LOCAL_W-1:0] dest_addr_q;
+  logic      [          BURST_SLOTS-1:0]                  alloc_q;
 
   // Control port order and responses
   logic                                                   ctl_push;
@@ -265,27 +268,40 @@ module apy_dma_rd
       .grant_index(net_index)
   );
 
-  assign net_key = (issue_slot_info[net_index].op == DMA_KEYLOAD);
+  // Header of each slot's next flit, formed beside the arbiter, so that the
+  // one-hot grant only has to pick one
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_hdr
+    assign slot_key[s] = (issue_slot_info[s].op == DMA_KEYLOAD);
+
+    always_comb begin
+      slot_hdr[s]        = '0;
+      slot_hdr[s].src    = dma_node();
+      slot_hdr[s].dst    = core_node(issue_slot_info[s].core);
+      slot_hdr[s].ctx    = issue_slot_info[s].ctx;
+      slot_hdr[s].job_id = issue_slot_info[s].job_id;
+      slot_hdr[s].tag    = issue_slot_info[s].entry;
+      slot_hdr[s].addr   = dest_addr_q[s];
+      slot_hdr[s].last   = 1'b1;
+      unique case (issue_slot_info[s].op)
+        DMA_SEED: slot_hdr[s].ftype = FLIT_SEED_WR;
+        DMA_PROG: slot_hdr[s].ftype = FLIT_PROG_WR;
+        DMA_KEYLOAD: begin
+          slot_hdr[s].ftype = FLIT_KEY_WR;
+          slot_hdr[s].dst   = bank_node(dest_addr_q[s][3:0]);
+          slot_hdr[s].last  = 1'b0;
+        end
+        default:  slot_hdr[s].ftype = FLIT_SPAD_WR;
+      endcase
+    end
+  end
 
   always_comb begin
-    net_hdr        = '0;
-    net_hdr.src    = dma_node();
-    net_hdr.dst    = core_node(issue_slot_info[net_index].core);
-    net_hdr.ctx    = issue_slot_info[net_index].ctx;
-    net_hdr.job_id = issue_slot_info[net_index].job_id;
-    net_hdr.tag    = issue_slot_info[net_index].entry;
-    net_hdr.addr   = dest_addr_q[net_index];
-    net_hdr.last   = 1'b1;
-    unique case (issue_slot_info[net_index].op)
-      DMA_SEED: net_hdr.ftype = FLIT_SEED_WR;
-      DMA_PROG: net_hdr.ftype = FLIT_PROG_WR;
-      DMA_KEYLOAD: begin
-        net_hdr.ftype = FLIT_KEY_WR;
-        net_hdr.dst   = bank_node(dest_addr_q[net_index][3:0]);
-        net_hdr.last  = 1'b0;
-      end
-      default:  net_hdr.ftype = FLIT_SPAD_WR;
-    endcase
+    net_key = 1'b0;
+    net_hdr = '0;
+    for (int s = 0; s < BURST_SLOTS; s++) begin
+      net_key = net_key | (net_grant[s] && slot_key[s]);
+      net_hdr = net_hdr | (slot_hdr[s] & {$bits(flit_hdr_t){net_grant[s]}});
+    end
   end
 
   assign rd_out_valid          = pair_q || (!ctl_read_fire && (net_ready != '0));
@@ -340,6 +356,12 @@ module apy_dma_rd
     end
   end
 
+  // Slot allocated in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_q <= '0;
+    else alloc_q <= issue_alloc_valid ? (BURST_SLOTS'(1) << issue_alloc_slot) : '0;
+  end
+
   // Per-slot counters and frees
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_slot
     logic take;
@@ -353,10 +375,12 @@ module apy_dma_rd
     assign rd_issue_free[s] = (take && (drained_q[s] + 1'b1 == issue_slot_info[s].len)) ||
         (ctl_write_fire && (ctl_head == SLOT_W'(s)));
 
-    // Local address of the next flit, a key line steps after its second beat
+    // Local address of the next flit, a key line steps after its second beat. It is loaded
+    // from the slot record a cycle after allocation, to keep the issue choice off these
+    // registers. No beat can leave the slot before, because allocation clears avail_q.
     always_ff @(posedge clk) begin
-      if (issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s))) begin
-        dest_addr_q[s] <= issue_alloc_info.local_addr;
+      if (alloc_q[s]) begin
+        dest_addr_q[s] <= issue_slot_info[s].local_addr;
       end else if (take && ((issue_slot_info[s].op != DMA_KEYLOAD) || drained_q[s][0])) begin
         dest_addr_q[s] <= dest_addr_q[s] + 1'b1;
       end

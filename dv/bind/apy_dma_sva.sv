@@ -74,7 +74,11 @@ module apy_dma_sva
     input logic                                out_push,
     input logic                                out_push_ready,
     input logic                                out_send_lock,
-    input logic                                out_queue_valid
+    input logic                                out_queue_valid,
+    input logic  [BURST_SLOTS-1:0]             rd_alloc,
+    input logic  [BURST_SLOTS-1:0][BURST_LEN_W-1:0] rd_avail,
+    input logic                                rd_pair,
+    input logic  [     SLOT_W-1:0]             rd_pair_slot
 );
 
   localparam int unsigned IDS = 16;
@@ -233,6 +237,14 @@ module apy_dma_sva
     else $error("core %0d: landing credit returned for no flit", c);
   end
 
+  // A read slot's destination address is loaded in the cycle after allocation,
+  // so no beat of the slot may leave in that cycle
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_read_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))))
+    else $error("read slot %0d: beat ready before its destination was loaded", s);
+  end
+
   // Network input credits
   logic [NOC_W-1:0] noc_in_flight_q;
 
@@ -380,5 +392,9 @@ bind apy_dma apy_dma_sva #(
     .out_push_ready    (u_out.queue_push_ready),
     .out_send_lock     (u_out.send_lock_q),
     .out_queue_valid   (u_out.queue_valid),
+    .rd_alloc          (u_rd.alloc_q),
+    .rd_avail          (u_rd.avail_q),
+    .rd_pair           (u_rd.pair_q),
+    .rd_pair_slot      (u_rd.pair_slot_q),
     .*
 );
