@@ -109,9 +109,14 @@ def interleaved_samples(runs):
     return samples
 
 
+SHORT_JOB_PREFIX = "busy_short_"
+
+
 def busy_samples(runs):
     samples = []
     for run in runs:
+        if run["test"].startswith(SHORT_JOB_PREFIX):
+            continue
         for figure, fields in run["lines"]:
             if figure == "cores_busy" and number(fields, "jobs") >= 64:
                 samples.append((run, number(fields, "value"), 1))
@@ -342,7 +347,52 @@ def case_sr6(runs):
     return rows, details
 
 
-REVIEW_CASES = [case8, case9, case10, case_sr6]
+def short_jobs(runs):
+    """Cores busy with 64 short jobs on resident keys, at 8 and 16 cores and N = 64 and 256.
+
+    These are reported beside the target, which is stated for the default
+    build's multicore test. A run whose 64 jobs fell into several windows
+    (every core idle in between) has no sample and is shown in the detail.
+    """
+    rows, details = [], ["Cores busy with short jobs (window of the 64 jobs):"]
+    picked = case_runs(runs, SHORT_JOB_PREFIX)
+    for cores in (DEFAULT_CORES, 16):
+        for points in (64, 256):
+            name = f"short_busy_c{cores}_n{points}"
+            description = f"cores busy, 64 jobs at N = {points}, keys resident, {cores} cores"
+            samples, tests = [], set()
+            for run in picked:
+                sizes = {number(fields, "n") for fields in lines_of(run, "job")}
+                if run["cores"] != cores or sizes != {points}:
+                    continue
+                tests.add(run["test"])
+                windows = lines_of(run, "cores_busy")
+                full = [fields for fields in windows if number(fields, "jobs") >= 64]
+                samples += [number(fields, "value") for fields in full]
+                jobs = sorted((fields for fields in lines_of(run, "job")
+                               if number(fields, "status") == 0),
+                              key=lambda fields: number(fields, "current"))[-64:]
+                lengths = [number(fields, "end") - number(fields, "current") + 1 for fields in jobs]
+                promoted = sum(fields["promoted"] == "1" for fields in jobs)
+                for fields in windows:
+                    details.append(f"  {run['test']:24s} {run['simulator']:10s} window of "
+                                   f"{fields['jobs']} jobs: {fields['window']} cycles, "
+                                   f"{fields['busy']} core cycles busy, {fields['value']} %")
+                if jobs:
+                    details.append(f"  {run['test']:24s} {run['simulator']:10s} last {len(jobs)} "
+                                   f"jobs of {min(lengths)} to {max(lengths)} cycles (mean "
+                                   f"{sum(lengths) / len(jobs):.0f}), {promoted} promoted "
+                                   "from pending")
+            if not samples:
+                rows.append(Row(name, description, "reported", "no sample", "miss",
+                                f"0 in {SHORT_JOB_PREFIX}*"))
+                continue
+            rows.append(Row(name, description, "reported", f"{min(samples):.1f} %", "reported",
+                            f"{count(len(samples), 'window')} in {', '.join(sorted(tests))}"))
+    return rows, details
+
+
+REVIEW_CASES = [case8, case9, case10, case_sr6, short_jobs]
 
 
 def compare_traces(path_a, path_b):
