@@ -464,6 +464,40 @@ def test_reset_fate_writes_nothing():
     assert scenario.block.read(0x11C) == 0x2 and not scenario.block.keymem.tags.any()
 
 
+def test_maybe_jobs_leave_the_pointers_open():
+    scenario = Scenario("maybe", 1, cores=2)
+    scenario.setup_ring(0, context=1, size=2)
+    writes = len(scenario.memory.writes)
+    optional = len(scenario.memory.optional_writes)
+    jobs = [quiet_job(scenario, [HLOAD(0, 0, 0), HSTORE(0, 1, 0)]) for _ in range(2)]
+    for job in jobs:
+        job.descriptor.job_tag = 0x77
+    scenario.submit(0, jobs, maybe=True)
+    assert len(scenario.memory.writes) == writes
+    assert len(scenario.memory.optional_writes) == optional + 2 * (8 + 1)
+    for register in (0x124, 0x128, 0x010):
+        try:
+            scenario.read(register)
+        except AmbiguousTest:
+            continue
+        raise AssertionError(f"register {register:#x} read as known")
+    scenario.read(0x120)
+    scenario.write(0x118, 0)
+    scenario.wait_idle(0)
+    scenario.write(0x010, 1)
+    assert scenario.read(0x010) == 0
+    scenario.setup_ring(0, context=1, size=2)
+    assert scenario.read(0x124) == 0
+
+    # A job that may not be fetched must not write key memory
+    try:
+        scenario.submit(0, [quiet_job(scenario, [HLOAD(0, 0, 0), KSTORE(0, 0)])], maybe=True)
+    except AmbiguousTest as error:
+        assert "key memory" in str(error)
+    else:
+        raise AssertionError("a key write of a job that may not be fetched accepted")
+
+
 def test_held_ring_refuses_configuration_and_release():
     scenario = Scenario("held", 1)
     scenario.setup_ring(0, context=5, size=2)

@@ -7,6 +7,11 @@ be given a fate for the jobs fetched next: "abort" jobs are still running when
 the ring is aborted, "reset" jobs are still running when the block is reset.
 Such jobs write no host memory, unless the ring is also marked partial: their
 writes are then optional, because any prefix of them may have happened.
+
+Jobs that the model fetches while a ring is marked maybe may not have been
+fetched by the block when the ring stops or the block resets. All their host
+writes, completions included, are optional, and the ring's SQ_HEAD, CQ_TAIL
+and completion interrupt bit are unknown until it is enabled again.
 """
 
 from dataclasses import dataclass, field
@@ -82,6 +87,8 @@ class Ring:
     cq_head: int = 0
     # A fetched job that the scenario knows is still running
     held: bool = False
+    # Jobs that may or may not have been fetched, so the pointers are unknown
+    uncertain: bool = False
 
     def entries(self):
         return 1 << self.size
@@ -127,6 +134,7 @@ class Block:
         self.rings = [Ring() for _ in range(RINGS)]
         self.error = 0
         self.irq_status = 0
+        self.irq_unknown = 0
         self.irq_enable = 0
         self.release_context = 0
         self.reset_sweep = True
@@ -135,6 +143,7 @@ class Block:
         self.in_flight = []
         self.fate = [None] * RINGS
         self.partial = [False] * RINGS
+        self.maybe = [False] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -150,6 +159,17 @@ class Block:
         self.rings[ring].held = False
 
     # Registers
+
+    def unknown_bits(self, address):
+        """Bits of a register that jobs which may not have been fetched leave open."""
+        address &= 0xFFC
+        if address == REG_IRQ_STATUS:
+            return self.irq_unknown
+        if RING_BASE <= address < RING_BASE + RING_STRIDE * RINGS:
+            ring = self.rings[(address - RING_BASE) // RING_STRIDE]
+            if ring.uncertain and (address - RING_BASE) % RING_STRIDE in (SQ_HEAD, CQ_TAIL):
+                return POINTER_MASK
+        return 0
 
     def read(self, address):
         address &= 0xFFC
@@ -200,6 +220,7 @@ class Block:
             self.error &= ~data
         elif address == REG_IRQ_STATUS:
             self.irq_status &= ~data
+            self.irq_unknown &= ~data
         elif address == REG_IRQ_ENABLE:
             self.irq_enable = data & 0xFFFF
         elif address == REG_RELEASE:
@@ -242,6 +263,7 @@ class Block:
                     return
                 ring.enabled = True
                 ring.error = False
+                ring.uncertain = False
                 ring.sq_tail = ring.sq_head = ring.cq_tail = ring.cq_head = 0
             else:
                 ring.enabled = False
@@ -310,8 +332,11 @@ class Block:
     def _fetch_and_run(self, ring_index):
         ring = self.rings[ring_index]
         fate = self.fate[ring_index]
+        maybe = self.maybe[ring_index]
         entry = ring.sq_head % ring.entries()
         address = ring.sq_base + 64 * entry
+        if maybe and self.hostmem.error_at(address, 64):
+            raise AmbiguousTest("a descriptor that may not be fetched meets an error range")
         if self.hostmem.error_at(address, 64):
             self.log.append(f"ring {ring_index} entry {entry}: descriptor read error")
             self._ring_error(ring_index)
@@ -328,7 +353,7 @@ class Block:
         else:
             accesses = Accesses()
             writes_before = len(self.hostmem.writes)
-            partial = bool(fate) and self.partial[ring_index]
+            partial = (bool(fate) and self.partial[ring_index]) or maybe
             self.hostmem.track(accesses)
             self.hostmem.cut(partial)
             outcome = self.core.run(descriptor, ring.context)
@@ -337,6 +362,8 @@ class Block:
             if fate:
                 self._check_fate(fate, outcome, len(self.hostmem.writes) - writes_before,
                                  partial)
+            elif maybe and any(is_write for _, _, is_write in outcome.key_ranges):
+                raise AmbiguousTest("a job that may not be fetched writes key memory")
             record = Completion(descriptor.job_tag, outcome.status, index=outcome.index,
                                 core=0, fault_count=outcome.fault_count,
                                 fault_line=outcome.fault_line,
@@ -354,23 +381,32 @@ class Block:
             for step in outcome.executed:
                 self.log.append(f"    {step[0]:3d} {step[1]} {step[2]}".rstrip())
         # A job ended by reset writes no completion, so it takes no entry.
-        job.signature = None if fate == "reset" else record.signature()
+        job.signature = None if fate == "reset" and not maybe else record.signature()
         self._check_order(job)
-        if fate:
+        if fate or maybe:
             ring.held = True
-        if fate == "reset":
+        if fate == "reset" and not maybe:
             return
         record.phase = 1 if ((ring.cq_tail >> ring.size) & 1) == 0 else 0
         address = ring.cq_base + 32 * (ring.cq_tail % ring.entries())
+        self.hostmem.cut(maybe)
         failed = self.hostmem.write(address, record.encode(), record.mask(), error_allowed=True)
+        self.hostmem.cut(False)
         self.completions.append((ring_index, record))
         ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
+        if maybe:
+            ring.uncertain = True
+            if not self.irq_status >> ring_index & 1:
+                self.irq_unknown |= 1 << ring_index
+            self.irq_status |= 1 << ring_index
+            return
         if failed:
             index = (ring.cq_tail - 1) & POINTER_MASK
             self.log.append(f"ring {ring_index} completion {index}: write error")
             self._ring_error(ring_index)
         else:
             self.irq_status |= 1 << ring_index
+            self.irq_unknown &= ~(1 << ring_index)
 
     @staticmethod
     def _check_fate(fate, outcome, host_writes, partial=False):

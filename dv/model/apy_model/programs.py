@@ -314,3 +314,24 @@ def resident_key_jobs(scenario, jobs_per_ring, log2n, rings=8):
         scenario.submit(ring, jobs)
     for ring in range(rings):
         scenario.wait(ring)
+
+
+def stream_jobs(scenario, count, log2n=6, q=None, tag=None, program=None):
+    """Short jobs that share a program, seeds and job tag, each on its own buffers.
+
+    The default program is HLOAD, NTT and HSTORE. Jobs of one ring that run
+    on several cores finish in any order, so they share the tag and their
+    records agree in every entry they may land in.
+    """
+    n = 1 << log2n
+    program = program or [HLOAD(0, 0, 0), NTT(0), HSTORE(0, 1, 0)]
+    first = scenario.job(log2n, program, q=q, tag=tag, buffer_bytes=4 * n)
+    jobs = [first]
+    for _ in range(count - 1):
+        jobs.append(scenario.job(log2n, program, q=first.q, psi=first.psi,
+                                 tag=first.descriptor.job_tag,
+                                 seed_addr=first.descriptor.seed_addr,
+                                 prog_addr=first.descriptor.prog_addr, buffer_bytes=4 * n))
+    for job in jobs:
+        scenario.place_words(job.buffers[0], scenario.residues(n, job.q))
+    return jobs

@@ -8,11 +8,13 @@ import numpy as np
 from . import arith
 from .block import (CONTEXT, CONTROL, CONTROL_ABORT, CQ_BASE_HI, CQ_BASE_LO, CQ_HEAD,
                     CQ_TAIL, REG_CONFIG, REG_CORE_STATE, REG_ID, REG_RELEASE, REG_STATUS,
-                    RING_ENABLED, RING_IDLE, SIZE, SQ_BASE_HI, SQ_BASE_LO, SQ_HEAD, SQ_TAIL,
-                    STATUS, STATUS_RELEASE_BUSY, STATUS_RESET_SWEEP_BUSY, Block, ring_register)
+                    RING_ABORTING, RING_ENABLED, RING_IDLE, SIZE, SQ_BASE_HI, SQ_BASE_LO,
+                    SQ_HEAD, SQ_TAIL, STATUS, STATUS_RELEASE_BUSY, STATUS_RESET_SWEEP_BUSY, Block,
+                    ring_register)
 from .isa import (OP_BASEMUL, OP_HLOAD, OP_HSTORE, OP_INTT, OP_KEYLOAD,
                   OP_KEYSTORE, OP_KLOAD, OP_KSTORE, OP_NTT, OP_PADD, OP_PMUL,
                   OP_PSUB, Descriptor, program_bytes, words_to_bytes)
+from .memory import AmbiguousTest
 
 DEFAULT_BASE = 0x1000_0000
 SWEEP_TIMEOUT = 2000
@@ -106,6 +108,9 @@ class Scenario:
         self.block.write(address, data)
 
     def read(self, address, mask=0xFFFFFFFF, expect=None):
+        if expect is None and self.block.unknown_bits(address) & mask:
+            raise AmbiguousTest(f"register {address:#x} depends on jobs that may not have "
+                                "been fetched")
         value = self.block.read(address) & mask if expect is None else expect
         self.commands.append(f"R {address:03x} {value:08x} {mask:08x}")
         self.budget += 200
@@ -263,7 +268,7 @@ class Scenario:
                   self._timeout(ring))
         self.block.settle()
 
-    def submit(self, ring, jobs, fate=None, partial=False):
+    def submit(self, ring, jobs, fate=None, partial=False, maybe=False):
         """Queue jobs and ring the doorbell.
 
         With fate "abort" or "reset" the jobs must still be running when the
@@ -271,7 +276,15 @@ class Scenario:
         write nothing to host memory but an ABORTED completion, or nothing.
         With partial as well, their host writes are expected as optional
         beats, each written whole with the model's data or not at all.
+
+        With maybe, the ring is stopped (disabled or aborted) or the block
+        reset so soon that each job may or may not be fetched first, and with
+        fate "reset" may or may not end first. Their host writes and
+        completions are optional, and the ring's SQ_HEAD and CQ_TAIL can only
+        be waited for through wait_idle until it is enabled again.
         """
+        if self.block.rings[ring].uncertain:
+            raise AmbiguousTest(f"ring {ring} takes no jobs until it is enabled again")
         entries = 1 << self.queue_size[ring]
         for job in jobs:
             entry = self.submitted[ring] % entries
@@ -282,9 +295,11 @@ class Scenario:
                          f"N {job.n}, L {job.descriptor.layers}, q {job.q}")
         self.block.fate[ring] = fate
         self.block.partial[ring] = partial
+        self.block.maybe[ring] = maybe
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
         self.block.fate[ring] = None
         self.block.partial[ring] = False
+        self.block.maybe[ring] = False
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
@@ -293,6 +308,8 @@ class Scenario:
         """Wait until the ring's completions stop, then check its pointers."""
         timeout = self._timeout(ring)
         self.block.settle()
+        if self.block.rings[ring].uncertain:
+            raise AmbiguousTest(f"ring {ring} has jobs that may not have been fetched")
         tail = self.block.read(ring_register(ring, CQ_TAIL))
         self.poll(ring_register(ring, CQ_TAIL), tail, 0xFFFF, timeout)
         self.block.waited_for(ring)
@@ -302,6 +319,17 @@ class Scenario:
             self.read(ring_register(ring, SQ_HEAD), 0xFFFF)
             self.poll(ring_register(ring, STATUS), self.block.read(ring_register(ring, STATUS)),
                       0x1F, 1000)
+
+    def wait_idle(self, ring):
+        """Wait until a stopped ring is disabled and idle, whatever it fetched."""
+        self.block.settle()
+        if self.block.rings[ring].enabled:
+            raise AmbiguousTest(f"ring {ring} is still enabled")
+        self.poll(ring_register(ring, STATUS), RING_IDLE,
+                  RING_ENABLED | RING_IDLE | RING_ABORTING, self._timeout(ring))
+        self.block.waited_for(ring)
+        self.pending_cycles[ring] = 0
+        self.read(ring_register(ring, SQ_TAIL), 0xFFFF)
 
     def release(self, context):
         self.write(REG_RELEASE, context)
@@ -328,7 +356,7 @@ class Scenario:
         self.tb_write(TB_PROFILE, profile)
 
     def hold_port(self, total=16, reads=0, writes=0, hold_reads=False, hold_writes=False,
-                  timeout=20000):
+                  timeout=20000, wait=True):
         """Hold bursts until enough are outstanding, then freeze the port.
 
         The first reads read bursts and writes write bursts outstanding are
@@ -337,13 +365,18 @@ class Scenario:
         no read beat or write response and takes no AW, W or AR, so the
         bursts stay outstanding until release_port. The testbench logs
         them, and every register write made while the port is frozen logs
-        them again.
+        them again. Without wait, the script goes on at once and calls
+        wait_frozen later, for bursts that its own next accesses start.
         """
         self.comment(f"hold the manager port until {total} bursts are outstanding "
                      f"(at least {reads} reads, {writes} writes)")
         self.tb_write(TB_HOLD, total | reads << 8 | writes << 16
                       | (TB_HOLD_READS if hold_reads else 0)
                       | (TB_HOLD_WRITES if hold_writes else 0))
+        if wait:
+            self.wait_frozen(timeout)
+
+    def wait_frozen(self, timeout=20000):
         self.commands.append(f"P {TB_PORT:05x} {TB_PORT_FROZEN:08x} {TB_PORT_FROZEN:08x} {timeout}")
         self.commands.append(f"R {TB_PORT:05x} {TB_PORT_FROZEN:08x} {TB_PORT_FROZEN:08x}")
         self.budget += timeout
