@@ -169,6 +169,150 @@ needs (cores and lanes).
      - 1 core and the default build
      - the seed wait of promoted jobs and the load rates during a transform,
        with their figures in ``build/top/results.txt``
+   * - ``busy_short_c8_n64``, ``busy_short_c8_n256``,
+       ``busy_short_c16_n64``, ``busy_short_c16_n256``
+     - 8 and 16 cores, 4 lanes
+     - one KEYLOAD job per ring, then 64 jobs across eight rings on the
+       resident keys at N = 64 and 256, host memory in profile 3, for the
+       cores-busy figures of short jobs (below)
+   * - ``ctl_abort``, ``ctl_disable``, ``ctl_release``,
+       ``ctl_full_queue``, ``ctl_bus_error``, ``ctl_reset``
+     - 8 cores, 4 lanes
+     - abort, disable, release, full completion queues, ring errors and
+       reset while other rings' control commands are outstanding
+       (*Control commands outstanding*)
+
+Cores busy with short jobs
+--------------------------
+
+The cores-busy target is stated for the default build with 64 jobs queued
+and keys resident, and ``multicore_c8`` measures it at N = 1,024. The
+``busy_short_*`` tests run the same pattern with short jobs, where the
+dispatcher's control port rather than the cores sets the pace. Their figures
+are reported beside the target and are not held to it, and the target's own
+row leaves them out. ``dv/perf_report.py`` takes the monitor's window that
+holds the 64 jobs. A run whose 64 jobs fall into several windows, because
+every core went idle in between, has no sample and fails its row.
+
+.. list-table:: Cores busy, 64 jobs on resident keys, host memory profile 3
+   :header-rows: 1
+
+   * - Build
+     - N = 64
+     - N = 256
+   * - 8 cores, 4 lanes
+     - 54.5% (64 jobs in 9,431 cycles)
+     - 93.6% (11,668 cycles)
+   * - 16 cores, 4 lanes
+     - 59.0% (8,147 cycles)
+     - 83.3% (9,904 cycles)
+
+These are the figures of the dispatcher that keeps one control command in
+flight. At N = 64 no job was ever promoted from the pending slot, so every
+core waited for its next descriptor.
+
+Control commands outstanding
+----------------------------
+
+These tests run eight rings on eight cores with a host memory that answers
+slowly (profile 2) or in gathered rounds (profile 4), so that a dispatcher
+that keeps several descriptor reads and completion writes in flight would
+have them outstanding when the event under test arrives. Every ring other
+than the one under test streams short HLOAD, NTT and HSTORE jobs that are
+checked in full. The outcomes come from the model and from the interface
+specification's sections *Rings and completions*, *Errors*, *Abort*, *Key
+memory* and *Reset*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it drives
+     - What must hold
+   * - ``ctl_abort``
+     - a ring of long jobs aborted beside seven streaming rings in thirteen
+       rounds: with one or two jobs fetched, with two more queued 0 to 2,500
+       cycles before the abort, and with only queued jobs, aborted 0 to
+       2,000 cycles after the doorbell
+     - every fetched job ends ``ABORTED``, the ring ends disabled and idle,
+       the other rings' jobs are unaffected, the ring runs again; where the
+       ring can hold only one job, the testbench's abort checks are armed
+       as well
+   * - ``ctl_disable``
+     - ``ENABLE`` cleared 0 to 2,500 cycles after a doorbell, with earlier
+       jobs of the ring fetched or not, in seven rounds
+     - fetched jobs run to their end with their completions, the ring ends
+       disabled and idle, takes a new configuration and restarts from
+       cleared pointers
+   * - ``ctl_release``
+     - one context on two rings with twelve jobs each on its resident keys,
+       release attempts while they are queued and completing, the release
+       of an unbound context meanwhile
+     - every release of the bound context is refused with
+       ``RELEASE_REFUSED`` and nothing changed, the unbound one is swept
+       beside the running jobs, both contexts read zeros with a fault after
+       their releases
+   * - ``ctl_full_queue``
+     - a two-entry ring whose host consumes late, a four-entry ring with four
+       long jobs in flight, five streaming rings; then a completion write
+       held without a response
+     - ``SQ_HEAD`` never passes the reservation, exactly one descriptor per
+       consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL`` and
+       the interrupt bit wait for the held response
+   * - ``ctl_bus_error``
+     - DECERR on the fourth descriptor of a ring with long jobs before it,
+       SLVERR on the first descriptor of another, SLVERR on the second
+       completion of a two-entry ring, four streaming rings, in profiles 2
+       and 4
+     - ``SQ_HEAD`` stays at the failing descriptor and nothing behind it
+       runs, ``CQ_TAIL`` passes the failed record, ``ERROR`` and the
+       interrupt error bits are set and raise ``irq``, the other rings and
+       the fetched jobs complete, the rings run again on fresh queues
+   * - ``ctl_reset``
+     - reset while all eight rings stream, once with the port frozen at six
+       bursts, once in gathered rounds and once in profile 3
+     - a register write and read in the first cycle after reset, rings set
+       up and rung during the reset sweep, registers at their reset values,
+       fresh jobs correct
+
+Where the specification leaves the outcome to timing, the test accepts every
+allowed one. A job submitted with ``maybe`` in the model may or may not be
+fetched before its ring stops (and, before a reset, may or may not end), so
+its host writes and its completion are optional writes. Its ring's
+``SQ_HEAD`` and ``CQ_TAIL`` are then not compared, and the test waits for
+the ring to read disabled and idle. The jobs of one ring share their tag and
+outcome, so a record is correct in whichever entry it lands.
+
+The testbench's abort checks are kept per ring. They would flag the
+completion of one aborted job while another job of the same ring still
+drains, which the specification allows, so rounds that can leave more than
+one job on the aborted ring rely on the write checker alone.
+
+These points of the specification are open, and the tests accept either
+outcome:
+
+* whether a descriptor read in flight when ``ENABLE`` is cleared is dropped
+  or completes the fetch (for an abort it is dropped),
+* whether ``IDLE`` may read one while the ring's last completion write waits
+  for its response (``ctl_full_queue`` reads only ``ENABLED`` then),
+* whether ``CQ_TAIL`` may count a later entry whose write response returns
+  before an earlier entry's. No test holds one completion's response while
+  a later completion of the same ring is written.
+
+Two rules needed a reading. After a descriptor read error ``SQ_HEAD`` stays
+at the failing descriptor, so the descriptors behind it are taken as never
+fetched, even where their reads returned first. The release refusal for a
+fetched job of the context that has not completed cannot be reached from the
+ports, because ``CONTEXT`` cannot change until the ring is idle, and the
+refusal for a bound context covers it.
+
+Tests that already covered parts of this with one or two rings are kept as
+they are: ``dr7_abort``, ``abort_enable_clear`` and ``dma_abort_inflight``
+(abort), ``sr1_config_held`` and ``release`` (refused releases),
+``dr6_full_queue`` and ``ring_wrap`` (reservation), ``ring_bus_error`` and
+``dma_bus_error_codes`` (ring errors), ``reset_traffic``, ``rst_mid_burst``
+and ``tb_smoke`` (reset and the first cycle after it). None disabled a ring
+while its descriptors were being fetched.
 
 Isolation and races
 -------------------
