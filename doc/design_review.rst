@@ -169,8 +169,9 @@ in the existing RTL.
      - No cancel. A chosen read is always presented, and its response is
        pushed or dropped like any other. F then moves by at most one up and
        one down in a cycle.
-     - ``ctl_abort``, ``ctl_disable``, ``ctl_bus_error``; the checker
-       asserts F against ``SQ_HEAD`` and the reads in flight per ring
+     - ``ctl_abort``, ``ctl_disable``, ``ctl_bus_error``,
+       ``ctl_read_error_burst``; the checker asserts F against ``SQ_HEAD``
+       and the reads in flight per ring
    * - The fetch rule's example had ``SQ_TAIL`` = 6 with ``SIZE`` = 2 and
        ``SQ_HEAD`` = 1, which the host rule forbids.
      - low
@@ -182,4 +183,4 @@ in the existing RTL.
      - low
      - Every write response increments ``CQ_TAIL``, then sets the completion
        bit or ``ERROR`` and the error bit.
-     - ``ctl_bus_error``, ``ring_bus_error``
+     - ``ctl_bus_error``, ``ring_bus_error``, ``ctl_release``
