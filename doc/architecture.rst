@@ -253,9 +253,8 @@ once that burst has issued. A record's data goes into the write buffer in the
 cycle its slot is allocated. Control bursts ignore a core's abort.
 
 Control responses go back in the order the port accepted the commands,
-whatever order AXI answers them in. An order FIFO of ten slot numbers, more
-than the eight control commands the dispatcher can have outstanding, holds
-that order. A read answers with one response beat per data beat as its head
+whatever order AXI answers them in. An order FIFO of sixteen slot numbers,
+one per tracking slot, holds that order, so it can never overflow. A read answers with one response beat per data beat as its head
 entry drains from the read buffer, and a write answers with one beat once its
 B has arrived. Every beat carries the tag, an error flag and a last flag. The
 port has no ready, so the dispatcher takes a beat in every cycle one is

@@ -24,7 +24,7 @@ package apy_dma_pkg;
   localparam int unsigned PAGE_BEATS = 1 << PAGE_BEAT_W;
 
   localparam int unsigned LAND_W = $clog2(apy_pkg::LANDING_CREDITS + 1);
-  localparam int unsigned CTL_ORDER_DEPTH = 10;
+  localparam int unsigned CTL_ORDER_DEPTH = BURST_SLOTS;
   localparam int unsigned W_FIFO_DEPTH = 4;
   localparam int unsigned LOCAL_W = 16;
 
