@@ -249,22 +249,21 @@ its own. A descriptor is 64-byte aligned and a completion record 32-byte
 aligned, so each command is one burst. The burst competes with the
 cores in the issue round-robin, takes a tracking slot like any other, and
 keeps the command's control tag in the slot's record. The port is ready again
-once that burst has issued. A record's data goes into the write buffer in the
-cycle its slot is allocated. Control bursts ignore a core's abort.
+once that burst has issued. A record's data goes into its slot's rows of the
+write buffer in the cycle the slot is allocated, and a network response that
+wanted the buffer's write port in that cycle waits in its receive FIFO.
+Control bursts ignore a core's abort.
 
 Control responses go back in the order the port accepted the commands,
 whatever order AXI answers them in. An order FIFO of sixteen slot numbers,
-one per tracking slot, holds that order, so it can never overflow. A read answers with one response beat per data beat as its head
-entry drains from the read buffer, and a write answers with one beat once its
-B has arrived. Every beat carries the tag, an error flag and a last flag. The
+one per tracking slot, holds that order, so it can never overflow. A read
+answers with one response beat per data beat as its head entry drains from
+the read buffer, and a write answers with one beat once its B has arrived. Every beat carries the tag, an error flag and a last flag. The
 port has no ready, so the dispatcher takes a beat in every cycle one is
 valid. A read that finishes on the bus behind a slower command waits in its
 slot's own rows of the read buffer until the slower one has answered. Because
 every slot has rows for a whole burst and ``RREADY`` stays high, a younger
-read never blocks an older one. A completion record is written into its
-slot's rows of the write buffer in the cycle the slot is allocated. The
-network response that would have used the buffer's write port then waits a
-cycle in its receive FIFO.
+read never blocks an older one.
 
 Host port and dispatcher
 ------------------------
