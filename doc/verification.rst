@@ -176,8 +176,9 @@ needs (cores and lanes).
        resident keys at N = 64 and 256, host memory in profile 3, for the
        cores-busy figures of short jobs (below)
    * - ``ctl_abort``, ``ctl_disable``, ``ctl_release``,
-       ``ctl_full_queue``, ``ctl_bus_error``, ``ctl_reset``
-     - 8 cores, 4 lanes
+       ``ctl_full_queue``, ``ctl_bus_error``, ``ctl_reset``,
+       ``ctl_completion_order``
+     - 8 cores, 4 lanes (the last one core, 2 lanes)
      - abort, disable, release, full completion queues, ring errors and
        reset while other rings' control commands are outstanding
        (*Control commands outstanding*)
@@ -189,8 +190,9 @@ The cores-busy target is stated for the default build with 64 jobs queued
 and keys resident, and ``multicore_c8`` measures it at N = 1,024. The
 ``busy_short_*`` tests run the same pattern with short jobs, where the
 dispatcher's control port rather than the cores sets the pace. Their figures
-are reported beside the target and are not held to it, and the target's own
-row leaves them out. ``dv/perf_report.py`` takes the monitor's window that
+are reported beside the target and are not held to it. The target's own row
+leaves them out, and the control-command tests below as well, because their
+host memory is slow on purpose. ``dv/perf_report.py`` takes the monitor's window that
 holds the 64 jobs. A run whose 64 jobs fall into several windows, because
 every core went idle in between, has no sample and fails its row.
 
@@ -214,10 +216,10 @@ core waited for its next descriptor.
 Control commands outstanding
 ----------------------------
 
-These tests run eight rings on eight cores with a host memory that answers
-slowly (profile 2) or in gathered rounds (profile 4), so that a dispatcher
-that keeps several descriptor reads and completion writes in flight would
-have them outstanding when the event under test arrives. Every ring other
+These tests run eight rings, on eight cores but for the last, with a host
+memory that answers slowly (profile 2) or in gathered rounds (profile 4), so
+that a dispatcher that keeps several descriptor reads and completion writes
+in flight would have them outstanding when the event under test arrives. Every ring other
 than the one under test streams short HLOAD, NTT and HSTORE jobs that are
 checked in full. The outcomes come from the model and from the interface
 specification's sections *Rings and completions*, *Errors*, *Abort*, *Key
@@ -269,11 +271,17 @@ memory* and *Reset*.
        interrupt error bits are set and raise ``irq``, the other rings and
        the fetched jobs complete, the rings run again on fresh queues
    * - ``ctl_reset``
-     - reset while all eight rings stream, once with the port frozen at six
-       bursts, once in gathered rounds and once in profile 3
+     - reset while all eight rings stream, once with the port frozen at
+       three or more bursts, once in gathered rounds and once in profile 3
      - a register write and read in the first cycle after reset, rings set
        up and rung during the reset sweep, registers at their reset values,
        fresh jobs correct
+   * - ``ctl_completion_order``
+     - eight rings on one core, every job with its own tag and program
+       length, one ring of two entries consumed one at a time so that its
+       completions wrap twice, in profiles 2 and 4
+     - each ring's records land in the order its jobs were fetched, which
+       on one core is the order they end, with the phase bit of each lap
 
 Where the specification leaves the outcome to timing, the test accepts every
 allowed one. A job submitted with ``maybe`` in the model may or may not be

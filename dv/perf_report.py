@@ -111,11 +111,15 @@ def interleaved_samples(runs):
 
 SHORT_JOB_PREFIX = "busy_short_"
 
+# Windows of these tests hold short jobs or a slow host memory, which is not
+# the condition the target is stated for, so the target's row leaves them out
+NOT_BUSY_TARGET = (SHORT_JOB_PREFIX, "ctl_")
+
 
 def busy_samples(runs):
     samples = []
     for run in runs:
-        if run["test"].startswith(SHORT_JOB_PREFIX):
+        if run["test"].startswith(NOT_BUSY_TARGET):
             continue
         for figure, fields in run["lines"]:
             if figure == "cores_busy" and number(fields, "jobs") >= 64:
