@@ -1,14 +1,7 @@
-"""Abort of one ring while seven others stream short jobs through a slow host memory.
+"""Abort of one ring of long jobs while seven rings stream short jobs through a slow host memory.
 
-Ring 0 gets long jobs that write nothing. In the first rounds every one of
-its descriptors has been fetched when the abort arrives. In the later rounds
-more descriptors are queued shortly before the abort, so their reads may be
-in flight, done or not yet issued. Each of those is either dropped or ends
-ABORTED, and the ring must come to rest disabled and idle either way. In
-rounds where the ring can hold only one job, no burst of it may start once
-the abort has taken effect, and its completion must wait for its bursts.
-The other rings' jobs, fetched and completed around the abort, are checked
-in full.
+Jobs queued shortly before the abort may be fetched or not, so each either
+ends ABORTED or is dropped, and the ring must come to rest disabled and idle.
 """
 
 from apy_model import programs

@@ -1,15 +1,4 @@
-"""Descriptor read and completion write errors while other rings' commands are outstanding.
-
-Ring 2 meets DECERR on the second beat of its fourth descriptor. Its first
-three jobs are long, so they are likely to be running when the error
-returns, and they must complete. The descriptors behind the failing one are never counted or run,
-even where a dispatcher has already read them. Ring 3 meets SLVERR on the
-first beat of its first descriptor. Ring 5 has two entries and SLVERR on
-its second completion entry; its reservation keeps the third descriptor
-(entry 0 again) from being fetched before the error, and the error keeps it unfetched after
-the host consumes both entries. Four other rings stream short jobs
-throughout, and the interrupt status is checked at the end.
-"""
+"""Descriptor read and completion write errors while other rings' commands are outstanding."""
 
 from apy_model import programs
 from apy_model.block import (CQ_TAIL, REG_IRQ_ENABLE, REG_IRQ_STATUS, RINGS, SQ_HEAD, STATUS,
@@ -49,10 +38,13 @@ def error_round(scenario, q, profile):
 
     for ring in OTHERS:
         scenario.submit(ring, programs.stream_jobs(scenario, 10, q=q))
+    # Long jobs ahead of the failing descriptor, short ones behind it that never run
     program = [HLOAD(0, 0, 0), NTT(0), INTT(0), NTT(0), HSTORE(0, 1, 0)]
     scenario.submit(DESC_LATE, programs.stream_jobs(scenario, 3, log2n=10, q=q, program=program)
                     + programs.stream_jobs(scenario, 3, q=q))
     scenario.submit(DESC_FIRST, programs.stream_jobs(scenario, 2, q=q))
+    # The reservation holds the third descriptor until the host consumes, and
+    # by then the failed completion has stopped the ring
     pair = programs.stream_jobs(scenario, 2, log2n=8, q=q)
     scenario.submit(COMPLETION, pair + pair[:1])
 

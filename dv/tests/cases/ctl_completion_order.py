@@ -1,10 +1,7 @@
-"""Completion order of eight rings sharing one core, with every job's record its own.
+"""Completion order of eight rings sharing one core, every record its own.
 
 On one core a ring's jobs end in the order they were fetched, so each
-completion entry has exactly one correct record. Every job has its own tag
-and program length, and a host memory that answers slowly or in gathered
-rounds keeps completion writes of several rings close together. The last
-ring's host consumes one entry at a time, so its completions wrap twice.
+completion entry has exactly one correct record.
 """
 
 from apy_model.block import REG_IRQ_STATUS, SQ_HEAD, ring_register

@@ -1,12 +1,8 @@
-"""A ring disabled while its descriptors are being fetched, beside six busy rings.
+"""A ring disabled while its descriptors are being fetched, beside six streaming rings.
 
-Ring 0's first jobs are all fetched before the disable and must complete.
-The jobs queued just before the disable may or may not be fetched. The
-specification does not say whether a descriptor read in flight when ENABLE
-clears is dropped or completes the fetch, so each of those jobs either runs
-to its end with its completion or leaves no trace. The ring must then read
-disabled and idle, take a new configuration and run
-again from cleared pointers.
+Whether a descriptor read in flight when ENABLE clears is dropped is left
+open, so the jobs queued just before the disable either run to their end
+with their completions or leave no trace.
 """
 
 from apy_model import programs

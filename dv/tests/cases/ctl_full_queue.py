@@ -1,14 +1,7 @@
-"""Completion reservation on two rings whose host consumes late, beside five busy rings.
+"""Completion reservation of two rings whose host consumes late, beside five streaming rings.
 
-Ring 1 has two entries. Its two jobs fill the completion queue, and the two
-descriptors queued behind them (the same entries again) are fetched one per
-consumed completion. Ring 3 has four entries and four long jobs in flight,
-so its limit comes from jobs fetched but not completed rather than from
-written completions. A dispatcher with several descriptor reads in flight
-must count them against the limit, because SQ_HEAD is read while the jobs
-still run. Last, with the port quiet, the first completion write of ring 1
-is held without a response, and CQ_TAIL and the completion interrupt bit
-must wait for it.
+The jobs in flight must hold their entries before any completion is written,
+so a dispatcher with several descriptor reads in flight has to count them.
 """
 
 from apy_model import programs

@@ -1,12 +1,7 @@
-"""Releases of a context whose jobs are queued and completing on two rings.
+"""Releases of a context whose jobs are queued and completing on two rings, beside three others.
 
-Context 170 is bound to rings 0 and 1, whose jobs KLOAD its resident key
-lines through a slow host memory while three other rings stream. Every
-release of 170 is refused while a ring holds it in CONTEXT, which also
-covers every moment at which one of its jobs is fetched and not completed,
-because CONTEXT cannot change until the ring is idle. Meanwhile context 171,
-which no ring holds, is released and swept. Once the rings are idle and
-rebound, the release of 170 is taken at once and its lines read as zeros.
+CONTEXT cannot change until a ring is idle, so the refusal for a bound
+context also covers every fetched job of it that has not completed.
 """
 
 from apy_model import programs

@@ -1,13 +1,7 @@
 """Reset while eight rings stream jobs through a slow host memory, then accesses at once.
 
-Every ring has short jobs queued, so descriptor reads, program, seed and
-buffer bursts and completion writes are outstanding when the reset comes.
-Each job may have ended and written its completion before the reset, may
-be cut short, or may never have been fetched, so all of their writes are
-optional. The first round freezes the port with bursts of both kinds held,
-the second resets in full flow with responses gathered. After each reset a
-register write and a read start in the first cycle, the rings are set up
-and rung during the reset sweep, and fresh jobs must run correctly.
+Each job may end, be cut short or never be fetched before the reset, so all
+of their writes are optional.
 """
 
 from apy_model import programs
