@@ -210,8 +210,13 @@ every core went idle in between, has no sample and fails its row.
      - 83.3% (9,904 cycles)
 
 These are the figures of the dispatcher that keeps one control command in
-flight. At N = 64 no job was ever promoted from the pending slot, so every
-core waited for its next descriptor.
+flight. The windows come to 127 to 182 cycles a job, and at N = 64 no job
+was promoted from the pending slot, so the cores waited for descriptors
+rather than the other way round. The N = 64 figure also moves with the
+testbench seed. Over the test's own seed and three others it ranged from
+54.5% to 93.1% at eight cores and from 41.6% to 59.0% at sixteen, while the
+window stayed between 8,100 and 9,500 cycles. It therefore follows how long
+each job stays current more than how many jobs the block completes.
 
 Control commands outstanding
 ----------------------------

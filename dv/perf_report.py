@@ -379,9 +379,11 @@ def short_jobs(runs):
                 lengths = [number(fields, "end") - number(fields, "current") + 1 for fields in jobs]
                 promoted = sum(fields["promoted"] == "1" for fields in jobs)
                 for fields in windows:
+                    per_job = number(fields, "window") / max(number(fields, "jobs"), 1)
                     details.append(f"  {run['test']:24s} {run['simulator']:10s} window of "
-                                   f"{fields['jobs']} jobs: {fields['window']} cycles, "
-                                   f"{fields['busy']} core cycles busy, {fields['value']} %")
+                                   f"{fields['jobs']} jobs: {fields['window']} cycles "
+                                   f"({per_job:.0f} a job), {fields['busy']} core cycles "
+                                   f"busy, {fields['value']} %")
                 if jobs:
                     details.append(f"  {run['test']:24s} {run['simulator']:10s} last {len(jobs)} "
                                    f"jobs of {min(lengths)} to {max(lengths)} cycles (mean "
