@@ -192,8 +192,8 @@ and keys resident, and ``multicore_c8`` measures it at N = 1,024. The
 dispatcher's control port rather than the cores sets the pace. Their figures
 are reported beside the target and are not held to it. The target's own row
 leaves them out, and the control-command tests below as well, because their
-host memory is slow on purpose. ``dv/perf_report.py`` takes the monitor's window that
-holds the 64 jobs. A run whose 64 jobs fall into several windows, because
+host memory is slow on purpose. ``dv/perf_report.py`` takes the monitor's
+window that holds the 64 jobs. A run whose 64 jobs fall into several windows, because
 every core went idle in between, has no sample and fails its row.
 
 .. list-table:: Cores busy, 64 jobs on resident keys, host memory profile 3
@@ -224,9 +224,9 @@ Control commands outstanding
 These tests run eight rings, on eight cores but for the last, with a host
 memory that answers slowly (profile 2) or in gathered rounds (profile 4), so
 that a dispatcher that keeps several descriptor reads and completion writes
-in flight would have them outstanding when the event under test arrives. Every ring other
-than the one under test streams short HLOAD, NTT and HSTORE jobs that are
-checked in full. The outcomes come from the model and from the interface
+in flight would have them outstanding when the event under test arrives.
+Every ring other than the one under test streams short HLOAD, NTT and HSTORE
+jobs that are checked in full. The outcomes come from the model and from the interface
 specification's sections *Rings and completions*, *Errors*, *Abort*, *Key
 memory* and *Reset*.
 
@@ -242,9 +242,9 @@ memory* and *Reset*.
        cycles before the abort, and with only queued jobs, aborted 0 to
        2,000 cycles after the doorbell
      - every fetched job ends ``ABORTED``, the ring ends disabled and idle,
-       the other rings' jobs are unaffected, the ring runs again; where the
-       ring can hold only one job, the testbench's abort checks are armed
-       as well
+       the other rings' jobs are unaffected and the ring runs again. Where
+       the ring can hold only one job, the testbench's abort checks are
+       armed as well
    * - ``ctl_disable``
      - ``ENABLE`` cleared 0 to 2,500 cycles after a doorbell, with earlier
        jobs of the ring fetched or not, in seven rounds
@@ -261,8 +261,8 @@ memory* and *Reset*.
        their releases
    * - ``ctl_full_queue``
      - a two-entry ring whose host consumes late, a four-entry ring with four
-       long jobs in flight, five streaming rings; then a completion write
-       held without a response
+       long jobs in flight and five streaming rings, then a completion
+       write held without a response
      - ``SQ_HEAD`` never passes the reservation, exactly one descriptor per
        consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL`` and
        the interrupt bit wait for the held response
