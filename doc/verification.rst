@@ -264,8 +264,8 @@ memory* and *Reset*.
        long jobs in flight and five streaming rings, then a completion
        write held without a response
      - ``SQ_HEAD`` never passes the reservation, exactly one descriptor per
-       consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL`` and
-       the interrupt bit wait for the held response
+       consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL``,
+       ``IDLE`` and the interrupt bit wait for the held response
    * - ``ctl_bus_error``
      - DECERR on the fourth descriptor of a ring with long jobs before it,
        SLVERR on the first descriptor of another, SLVERR on the second
@@ -301,20 +301,21 @@ completion of one aborted job while another job of the same ring still
 drains, which the specification allows, so rounds that can leave more than
 one job on the aborted ring rely on the write checker alone.
 
-These points of the specification are open, and the tests accept either
-outcome:
+Two points of the specification are open. The first is whether a
+descriptor read in flight when ``ENABLE`` is cleared is dropped or completes
+the fetch (for an abort it is dropped), and ``ctl_disable`` accepts either.
+The second is whether ``CQ_TAIL`` may count a later entry whose write
+response returns before an earlier entry's. No test holds one completion's
+response while a later completion of the same ring is written, so none
+depends on it.
 
-* whether a descriptor read in flight when ``ENABLE`` is cleared is dropped
-  or completes the fetch (for an abort it is dropped),
-* whether ``IDLE`` may read one while the ring's last completion write waits
-  for its response (``ctl_full_queue`` reads only ``ENABLED`` then),
-* whether ``CQ_TAIL`` may count a later entry whose write response returns
-  before an earlier entry's. No test holds one completion's response while
-  a later completion of the same ring is written.
-
-Two rules needed a reading. After a descriptor read error ``SQ_HEAD`` stays
-at the failing descriptor, so the descriptors behind it are taken as never
-fetched, even where their reads returned first. The release refusal for a
+Three rules needed a reading. A completion counts as written once its
+write response has arrived, as ``CQ_TAIL`` counts it, so ``IDLE`` stays low
+while a completion write of the ring waits for its response, and
+``CQ_TAIL`` has caught up with ``SQ_HEAD`` when ``IDLE`` is seen. After a
+descriptor read error ``SQ_HEAD`` stays at the failing descriptor, so the
+descriptors behind it are taken as never fetched, even where their reads
+returned first. The release refusal for a
 fetched job of the context that has not completed cannot be reached from the
 ports, because ``CONTEXT`` cannot change until the ring is idle, and the
 refusal for a bound context covers it.

@@ -48,7 +48,7 @@ def error_round(scenario, q, profile):
     pair = programs.stream_jobs(scenario, 2, log2n=8, q=q)
     scenario.submit(COMPLETION, pair + pair[:1])
 
-    for ring in (DESC_FIRST, COMPLETION, DESC_LATE):
+    for ring in (COMPLETION, DESC_LATE, DESC_FIRST):
         scenario.wait(ring)
     scenario.consume(COMPLETION, 2)
     for ring in OTHERS:

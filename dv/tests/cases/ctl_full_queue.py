@@ -92,7 +92,7 @@ def build(scenario):
     scenario.wait_frozen()
     scenario.read(ring_register(SMALL, CQ_TAIL), expect=0)
     scenario.read(REG_IRQ_STATUS, expect=0)
-    scenario.read(ring_register(SMALL, STATUS), mask=0x1, expect=0x1)
+    scenario.read(ring_register(SMALL, STATUS), mask=0x3, expect=0x1)
     scenario.release_port(200)
     scenario.wait(SMALL)
     scenario.read(REG_IRQ_STATUS)
