@@ -1,11 +1,12 @@
 // Montgomery product a * b * 2^-WIDTH mod q over seven stages, one product a
 // cycle. The datapath is 32 bits wide, and the proofs build it at 12.
-// We split each 32x32 product into 16x16 partial products registered in one
-// stage and summed in the next, so no stage holds more than one multiply or
-// one carry-propagate add. One operand must be in [0, q) and the other in
-// [0, 2q), which keeps t below 2q, and a final subtraction by mask makes it
-// canonical. q and qinv travel with their operands, so every cycle may use a
-// different modulus.
+// Each 32x32 product is split into 16x16 partial products, and each of those
+// is an AND array reduced to two rows (sum and carry) by 4:2 steps. The rows
+// are registered as they are, so a multiply stage holds no carry chain, and
+// the stage after it adds them with carry-select adders. One operand must
+// be in [0, q) and the other in [0, 2q), which keeps t below 2q, and a final
+// subtraction by mask makes it canonical. q and qinv travel with their
+// operands, so every cycle may use a different modulus.
 module apy_mont_mul #(
     parameter int unsigned WIDTH = 32
 ) (
@@ -25,18 +26,122 @@ module apy_mont_mul #(
   localparam int unsigned CARRY_W = HALF_W + 2;
   localparam int unsigned MID_W = WIDTH + 2;
 
+  // Words hold a sum of six partial products without overflow. An adder
+  // also takes the lower half of a product below its word.
+  localparam int unsigned SUM_W = WIDTH + 3;
+  localparam int unsigned ADD_W = HALF_W + SUM_W;
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = (ADD_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
+  localparam int unsigned TREE_ROWS = 2 ** $clog2(HALF_W);
+
+  typedef logic [SUM_W-1:0] word_t;
+  typedef logic [ADD_W-1:0] add_word_t;
+
+  typedef struct packed {
+    word_t sum_row;
+    word_t carry_row;
+  } word_pair_t;
+
+  // Partial product as two rows whose sum is exact
+  typedef struct packed {
+    logic [WIDTH-1:0] sum_row;
+    logic [WIDTH-1:0] carry_row;
+  } rows_t;
+
+  // Low half of a partial product, as two rows whose sum is exact mod 2^HALF_W
+  typedef struct packed {
+    logic [HALF_W-1:0] sum_row;
+    logic [HALF_W-1:0] carry_row;
+  } half_rows_t;
+
+  // 3:2 compressor over whole words
+  function automatic word_pair_t compress(input word_t x, input word_t y, input word_t z);
+    word_pair_t result;
+    result.sum_row   = x ^ y ^ z;
+    result.carry_row = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
+  endfunction
+
+  // Partial product of two halves. Every intermediate row is at most the
+  // product, so no carry leaves the word and the two rows add up exactly.
+  function automatic rows_t multiply_half(input logic [HALF_W-1:0] x, input logic [HALF_W-1:0] y);
+    word_t rows[TREE_ROWS];
+    logic [TREE_ROWS-1:0] y_wide;
+    logic [HALF_W-1:0] row_bits;
+    word_pair_t first;
+    word_pair_t second;
+    rows_t result;
+    y_wide = TREE_ROWS'(y);
+    for (int unsigned row = 0; row < TREE_ROWS; row++) begin
+      row_bits  = x & {HALF_W{y_wide[row]}};
+      rows[row] = word_t'(row_bits) << row;
+    end
+
+    // 4:2 steps, halving the rows each level
+    for (int unsigned count = TREE_ROWS; count > 2; count = count / 2) begin
+      for (int unsigned group = 0; group < count / 4; group++) begin
+        first = compress(rows[4*group], rows[4*group+1], rows[4*group+2]);
+        second = compress(first.sum_row, first.carry_row, rows[4*group+3]);
+        rows[2*group] = second.sum_row;
+        rows[2*group+1] = second.carry_row;
+      end
+    end
+    result.sum_row   = rows[0][WIDTH-1:0];
+    result.carry_row = rows[1][WIDTH-1:0];
+    return result;
+  endfunction
+
+
+  // Six words to two rows: three levels of 3:2
+  function automatic word_pair_t compress_six(input word_t w0, input word_t w1, input word_t w2,
+                                              input word_t w3, input word_t w4, input word_t w5);
+    word_pair_t first;
+    word_pair_t second;
+    word_pair_t third;
+    first  = compress(w0, w1, w2);
+    second = compress(w3, w4, w5);
+    third  = compress(first.sum_row, first.carry_row, second.sum_row);
+    return compress(third.sum_row, third.carry_row, second.carry_row);
+  endfunction
+
+  // Adders, one of each stage's carry-propagate sums
+  localparam int unsigned ADD_AB_MID = 0;
+  localparam int unsigned ADD_AB_HIGH = 1;
+  localparam int unsigned ADD_T_HIGH = 2;
+  localparam int unsigned ADD_M = 3;
+  localparam int unsigned ADD_MQ_MID = 4;
+  localparam int unsigned ADD_SUM_HIGH = 5;
+  localparam int unsigned ADD_T_SUM = 6;
+  localparam int unsigned ADD_T_MINUS_Q = 7;
+  localparam int unsigned ADDERS = 8;
+
   logic [STAGES:1] valid_q;
 
+  // Adder operands and sums, of which each stage keeps the bits it needs
+  add_word_t adder_x[ADDERS];
+  add_word_t adder_y[ADDERS];
+  logic [ADDERS-1:0] adder_carry_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  add_word_t adder_sum[ADDERS];
+  rows_t m_cross0_full;
+  rows_t m_cross1_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_pair_t ab_mid_rows;
+  word_pair_t m_upper_rows;
+  word_pair_t mq_mid_rows;
+  word_pair_t high_rows;
+  word_pair_t minus_rows;
+
   // Stage 1: partial products of a * b
-  logic [WIDTH-1:0] ab_low_s1;
-  logic [WIDTH-1:0] ab_cross0_s1;
-  logic [WIDTH-1:0] ab_cross1_s1;
-  logic [WIDTH-1:0] ab_high_s1;
+  rows_t ab_low_s1;
+  rows_t ab_cross0_s1;
+  rows_t ab_cross1_s1;
+  rows_t ab_high_s1;
   logic [WIDTH-1:0] q_s1;
   logic [WIDTH-1:0] qinv_s1;
 
-  // Stage 2: low word of T and the carry into its high word
-  logic [MID_W-1:0] ab_mid;
+  // Stage 2: low word of T, the carry into its high word, and a * b high
   logic [WIDTH-1:0] t_low_s2;
   logic [CARRY_W-1:0] t_carry_s2;
   logic [WIDTH-1:0] ab_high_s2;
@@ -50,15 +155,14 @@ module apy_mont_mul #(
   (* keep *) logic [HALF_W-1:0] qinv_copy_s2;
 
   // Stage 3: partial products of m, high word of T
-  logic [WIDTH-1:0] m_low_s3;
-  logic [HALF_W-1:0] m_cross0_s3;
-  logic [HALF_W-1:0] m_cross1_s3;
+  rows_t m_low_s3;
+  half_rows_t m_cross0_s3;
+  half_rows_t m_cross1_s3;
   logic [WIDTH-1:0] t_high_s3;
   logic t_nonzero_s3;
   logic [WIDTH-1:0] q_s3;
 
   // Stage 4: m = T * qinv mod 2^WIDTH
-  logic [HALF_W-1:0] m_upper;
   logic [WIDTH-1:0] m_s4;
   logic [WIDTH-1:0] t_high_s4;
   logic t_nonzero_s4;
@@ -69,15 +173,10 @@ module apy_mont_mul #(
   (* keep *) logic [WIDTH-1:0] q_copy_s4;
 
   // Stage 5: partial products of m * q
-  // The low half of m * q cancels the low word of T, so only its upper bits
-  // feed the carry
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WIDTH-1:0] mq_low_s5;
-  logic [MID_W-1:0] mq_mid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [WIDTH-1:0] mq_cross0_s5;
-  logic [WIDTH-1:0] mq_cross1_s5;
-  logic [WIDTH-1:0] mq_high_s5;
+  rows_t mq_low_s5;
+  rows_t mq_cross0_s5;
+  rows_t mq_cross1_s5;
+  rows_t mq_high_s5;
   logic [WIDTH-1:0] t_high_s5;
   logic t_nonzero_s5;
   logic [WIDTH-1:0] q_s5;
@@ -88,9 +187,38 @@ module apy_mont_mul #(
   logic [WIDTH-1:0] q_s6;
 
   // Stage 7: t and the masked subtraction
-  logic [WIDTH-1:0] t_sum;
-  logic [WIDTH:0] t_minus_q;
   logic [WIDTH-1:0] product_s7;
+
+  // Carry-select adders in blocks of eight bits. Synthesis rebuilds a whole
+  // `+` to its own timing guess, which leaves nothing for the wires of the
+  // full chip, so the block sums are kept and only the selects chain.
+  for (genvar adder = 0; adder < ADDERS; adder++) begin : g_adder
+    logic [PAD_W-1:0] x_pad;
+    logic [PAD_W-1:0] y_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PAD_W-1:0] sum_pad;
+    logic [BLOCKS:0] block_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] plain;
+    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] carried;
+
+    assign x_pad = PAD_W'(adder_x[adder]);
+    assign y_pad = PAD_W'(adder_y[adder]);
+    assign block_carry[0] = adder_carry_in[adder];
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+      assign plain[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
+          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]);
+      assign carried[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
+          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(1);
+      assign sum_pad[block*BLOCK_W+:BLOCK_W] = block_carry[block] ?
+          carried[block][BLOCK_W-1:0] : plain[block][BLOCK_W-1:0];
+      assign block_carry[block+1] = block_carry[block] ?
+          carried[block][BLOCK_W] : plain[block][BLOCK_W];
+    end
+
+    assign adder_sum[adder] = add_word_t'(sum_pad);
+  end
 
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,24 +232,38 @@ module apy_mont_mul #(
   // Stage 1
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      ab_low_s1 <= a[HALF_W-1:0] * b[HALF_W-1:0];
-      ab_cross0_s1 <= a[HALF_W-1:0] * b[WIDTH-1:HALF_W];
-      ab_cross1_s1 <= a[WIDTH-1:HALF_W] * b[HALF_W-1:0];
-      ab_high_s1 <= a[WIDTH-1:HALF_W] * b[WIDTH-1:HALF_W];
+      ab_low_s1 <= multiply_half(a[HALF_W-1:0], b[HALF_W-1:0]);
+      ab_cross0_s1 <= multiply_half(a[HALF_W-1:0], b[WIDTH-1:HALF_W]);
+      ab_cross1_s1 <= multiply_half(a[WIDTH-1:HALF_W], b[HALF_W-1:0]);
+      ab_high_s1 <= multiply_half(a[WIDTH-1:HALF_W], b[WIDTH-1:HALF_W]);
       q_s1 <= q;
       qinv_s1 <= qinv;
     end
   end
 
-  // Stage 2
-  assign ab_mid = MID_W'(ab_low_s1[WIDTH-1:HALF_W]) + MID_W'(ab_cross0_s1) + MID_W'(ab_cross1_s1);
+  // Stage 2: one adder takes the lower half of a * b low below the middle
+  // sum, so its carry runs straight on
+  assign ab_mid_rows = compress_six(
+      word_t'(ab_low_s1.sum_row[WIDTH-1:HALF_W]),
+      word_t'(ab_low_s1.carry_row[WIDTH-1:HALF_W]),
+      word_t'(ab_cross0_s1.sum_row),
+      word_t'(ab_cross0_s1.carry_row),
+      word_t'(ab_cross1_s1.sum_row),
+      word_t'(ab_cross1_s1.carry_row)
+  );
+  assign adder_x[ADD_AB_MID] = {ab_mid_rows.sum_row, ab_low_s1.sum_row[HALF_W-1:0]};
+  assign adder_y[ADD_AB_MID] = {ab_mid_rows.carry_row, ab_low_s1.carry_row[HALF_W-1:0]};
+  assign adder_carry_in[ADD_AB_MID] = 1'b0;
+  assign adder_x[ADD_AB_HIGH] = add_word_t'(ab_high_s1.sum_row);
+  assign adder_y[ADD_AB_HIGH] = add_word_t'(ab_high_s1.carry_row);
+  assign adder_carry_in[ADD_AB_HIGH] = 1'b0;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      t_low_s2 <= {ab_mid[HALF_W-1:0], ab_low_s1[HALF_W-1:0]};
-      t_low_copy_s2 <= ab_low_s1[HALF_W-1:0];
-      t_carry_s2 <= ab_mid[MID_W-1:HALF_W];
-      ab_high_s2 <= ab_high_s1;
+      t_low_s2 <= adder_sum[ADD_AB_MID][WIDTH-1:0];
+      t_low_copy_s2 <= adder_sum[ADD_AB_MID][HALF_W-1:0];
+      t_carry_s2 <= adder_sum[ADD_AB_MID][HALF_W+MID_W-1:WIDTH];
+      ab_high_s2 <= adder_sum[ADD_AB_HIGH][WIDTH-1:0];
       q_s2 <= q_s1;
       qinv_s2 <= qinv_s1;
       qinv_copy_s2 <= qinv_s1[HALF_W-1:0];
@@ -129,24 +271,46 @@ module apy_mont_mul #(
   end
 
   // Stage 3: only the low halves of the cross products reach m
+  assign m_cross0_full = multiply_half(t_low_copy_s2, qinv_s2[WIDTH-1:HALF_W]);
+  assign m_cross1_full = multiply_half(t_low_s2[WIDTH-1:HALF_W], qinv_copy_s2);
+  assign adder_x[ADD_T_HIGH] = add_word_t'(ab_high_s2);
+  assign adder_y[ADD_T_HIGH] = add_word_t'(t_carry_s2);
+  assign adder_carry_in[ADD_T_HIGH] = 1'b0;
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      m_low_s3 <= t_low_s2[HALF_W-1:0] * qinv_s2[HALF_W-1:0];
-      m_cross0_s3 <= t_low_copy_s2 * qinv_s2[WIDTH-1:HALF_W];
-      m_cross1_s3 <= t_low_s2[WIDTH-1:HALF_W] * qinv_copy_s2;
-      t_high_s3 <= ab_high_s2 + WIDTH'(t_carry_s2);
+      m_low_s3 <= multiply_half(t_low_s2[HALF_W-1:0], qinv_s2[HALF_W-1:0]);
+      m_cross0_s3 <= '{
+          sum_row: m_cross0_full.sum_row[HALF_W-1:0],
+          carry_row: m_cross0_full.carry_row[HALF_W-1:0]
+      };
+      m_cross1_s3 <= '{
+          sum_row: m_cross1_full.sum_row[HALF_W-1:0],
+          carry_row: m_cross1_full.carry_row[HALF_W-1:0]
+      };
+      t_high_s3 <= adder_sum[ADD_T_HIGH][WIDTH-1:0];
       t_nonzero_s3 <= (t_low_s2 != '0);
       q_s3 <= q_s2;
     end
   end
 
-  // Stage 4
-  assign m_upper = m_low_s3[WIDTH-1:HALF_W] + m_cross0_s3 + m_cross1_s3;
+  // Stage 4, the same sum as stage 2 kept to WIDTH bits
+  assign m_upper_rows = compress_six(
+      word_t'(m_low_s3.sum_row[WIDTH-1:HALF_W]),
+      word_t'(m_low_s3.carry_row[WIDTH-1:HALF_W]),
+      word_t'(m_cross0_s3.sum_row),
+      word_t'(m_cross0_s3.carry_row),
+      word_t'(m_cross1_s3.sum_row),
+      word_t'(m_cross1_s3.carry_row)
+  );
+  assign adder_x[ADD_M] = {m_upper_rows.sum_row, m_low_s3.sum_row[HALF_W-1:0]};
+  assign adder_y[ADD_M] = {m_upper_rows.carry_row, m_low_s3.carry_row[HALF_W-1:0]};
+  assign adder_carry_in[ADD_M] = 1'b0;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      m_s4 <= {m_upper, m_low_s3[HALF_W-1:0]};
-      m_copy_s4 <= {m_upper, m_low_s3[HALF_W-1:0]};
+      m_s4 <= adder_sum[ADD_M][WIDTH-1:0];
+      m_copy_s4 <= adder_sum[ADD_M][WIDTH-1:0];
       t_high_s4 <= t_high_s3;
       t_nonzero_s4 <= t_nonzero_s3;
       q_s4 <= q_s3;
@@ -157,10 +321,10 @@ module apy_mont_mul #(
   // Stage 5
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      mq_low_s5 <= m_s4[HALF_W-1:0] * q_s4[HALF_W-1:0];
-      mq_cross0_s5 <= m_copy_s4[HALF_W-1:0] * q_copy_s4[WIDTH-1:HALF_W];
-      mq_cross1_s5 <= m_copy_s4[WIDTH-1:HALF_W] * q_copy_s4[HALF_W-1:0];
-      mq_high_s5 <= m_s4[WIDTH-1:HALF_W] * q_s4[WIDTH-1:HALF_W];
+      mq_low_s5 <= multiply_half(m_s4[HALF_W-1:0], q_s4[HALF_W-1:0]);
+      mq_cross0_s5 <= multiply_half(m_copy_s4[HALF_W-1:0], q_copy_s4[WIDTH-1:HALF_W]);
+      mq_cross1_s5 <= multiply_half(m_copy_s4[WIDTH-1:HALF_W], q_copy_s4[HALF_W-1:0]);
+      mq_high_s5 <= multiply_half(m_s4[WIDTH-1:HALF_W], q_s4[WIDTH-1:HALF_W]);
       t_high_s5 <= t_high_s4;
       t_nonzero_s5 <= t_nonzero_s4;
       q_s5 <= q_s4;
@@ -168,24 +332,48 @@ module apy_mont_mul #(
   end
 
   // Stage 6: the low words of T and m * q sum to 0 or 2^WIDTH, so the carry
-  // into t is simply whether the low word of T is nonzero
-  assign mq_mid = MID_W'(mq_low_s5[WIDTH-1:HALF_W]) + MID_W'(mq_cross0_s5) + MID_W'(mq_cross1_s5);
+  // into t is simply whether the low word of T is nonzero. Of the middle sum
+  // of m * q only the carry into its high word is used.
+  assign mq_mid_rows = compress_six(
+      word_t'(mq_low_s5.sum_row[WIDTH-1:HALF_W]),
+      word_t'(mq_low_s5.carry_row[WIDTH-1:HALF_W]),
+      word_t'(mq_cross0_s5.sum_row),
+      word_t'(mq_cross0_s5.carry_row),
+      word_t'(mq_cross1_s5.sum_row),
+      word_t'(mq_cross1_s5.carry_row)
+  );
+  assign adder_x[ADD_MQ_MID] = {mq_mid_rows.sum_row, mq_low_s5.sum_row[HALF_W-1:0]};
+  assign adder_y[ADD_MQ_MID] = {mq_mid_rows.carry_row, mq_low_s5.carry_row[HALF_W-1:0]};
+  assign adder_carry_in[ADD_MQ_MID] = 1'b0;
+  assign high_rows = compress(
+      word_t'(t_high_s5), word_t'(mq_high_s5.sum_row), word_t'(mq_high_s5.carry_row)
+  );
+  assign adder_x[ADD_SUM_HIGH] = add_word_t'(high_rows.sum_row);
+  assign adder_y[ADD_SUM_HIGH] = add_word_t'(high_rows.carry_row);
+  assign adder_carry_in[ADD_SUM_HIGH] = t_nonzero_s5;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      mq_carry_s6 <= mq_mid[MID_W-1:HALF_W];
-      sum_high_s6 <= t_high_s5 + mq_high_s5 + WIDTH'(t_nonzero_s5);
+      mq_carry_s6 <= adder_sum[ADD_MQ_MID][HALF_W+MID_W-1:WIDTH];
+      sum_high_s6 <= adder_sum[ADD_SUM_HIGH][WIDTH-1:0];
       q_s6 <= q_s5;
     end
   end
 
-  // Stage 7: both sums come from the same registers, so they run side by side
-  assign t_sum = sum_high_s6 + WIDTH'(mq_carry_s6);
-  assign t_minus_q = (WIDTH + 1)'(sum_high_s6) + (WIDTH + 1)'(mq_carry_s6) - (WIDTH + 1)'(q_s6);
+  // Stage 7: both sums come from the same registers, so they run side by
+  // side. The difference adds the complement of q in WIDTH + 1 bits.
+  assign adder_x[ADD_T_SUM] = add_word_t'(sum_high_s6);
+  assign adder_y[ADD_T_SUM] = add_word_t'(mq_carry_s6);
+  assign adder_carry_in[ADD_T_SUM] = 1'b0;
+  assign minus_rows = compress(word_t'(sum_high_s6), word_t'(mq_carry_s6), word_t'({1'b1, ~q_s6}));
+  assign adder_x[ADD_T_MINUS_Q] = add_word_t'(minus_rows.sum_row);
+  assign adder_y[ADD_T_MINUS_Q] = add_word_t'(minus_rows.carry_row);
+  assign adder_carry_in[ADD_T_MINUS_Q] = 1'b1;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      product_s7 <= t_minus_q[WIDTH] ? t_sum : t_minus_q[WIDTH-1:0];
+      product_s7 <= adder_sum[ADD_T_MINUS_Q][WIDTH] ? adder_sum[ADD_T_SUM][WIDTH-1:0] :
+          adder_sum[ADD_T_MINUS_Q][WIDTH-1:0];
     end
   end
 

@@ -62,6 +62,13 @@ module apy_mont_mul_fv (
     end
   end
 
+  // A partial product is held as two rows, whose sum must be exact: a carry out of the top would
+  // show as a wrong high bit here
+  function automatic logic [WIDTH:0] rows_sum(input logic [WIDTH-1:0] sum,
+                                              input logic [WIDTH-1:0] carry);
+    return (WIDTH + 1)'(sum) + (WIDTH + 1)'(carry);
+  endfunction
+
   // Each stage holds what the algorithm computes from the operands that entered it. The stages
   // are checked one by one because the solver then carries each proven stage into the next.
   montgomery_t [LATENCY:1] expected;
@@ -74,10 +81,14 @@ module apy_mont_mul_fv (
     if (rst_n && !first_cycle_q) begin
       assert (dut.valid_q == valid_q);
       if (valid_q[1]) begin
-        assert (dut.ab_low_s1 == expected[1].ab_low);
-        assert (dut.ab_cross0_s1 == expected[1].ab_cross0);
-        assert (dut.ab_cross1_s1 == expected[1].ab_cross1);
-        assert (dut.ab_high_s1 == expected[1].ab_high);
+        assert (rows_sum(dut.ab_low_s1.sum_row, dut.ab_low_s1.carry_row) == expected[1].ab_low);
+        assert (rows_sum(
+            dut.ab_cross0_s1.sum_row, dut.ab_cross0_s1.carry_row
+        ) == expected[1].ab_cross0);
+        assert (rows_sum(
+            dut.ab_cross1_s1.sum_row, dut.ab_cross1_s1.carry_row
+        ) == expected[1].ab_cross1);
+        assert (rows_sum(dut.ab_high_s1.sum_row, dut.ab_high_s1.carry_row) == expected[1].ab_high);
         assert ((dut.q_s1 == q_q[1]) && (dut.qinv_s1 == qinv_q[1]));
       end
       if (valid_q[2]) begin
@@ -89,9 +100,9 @@ module apy_mont_mul_fv (
         assert ((dut.q_s2 == q_q[2]) && (dut.qinv_s2 == qinv_q[2]));
       end
       if (valid_q[3]) begin
-        assert (dut.m_low_s3 == expected[3].m_low);
-        assert (dut.m_cross0_s3 == expected[3].m_cross0);
-        assert (dut.m_cross1_s3 == expected[3].m_cross1);
+        assert (rows_sum(dut.m_low_s3.sum_row, dut.m_low_s3.carry_row) == expected[3].m_low);
+        assert (HALF_W'(dut.m_cross0_s3.sum_row + dut.m_cross0_s3.carry_row) == expected[3].m_cross0);
+        assert (HALF_W'(dut.m_cross1_s3.sum_row + dut.m_cross1_s3.carry_row) == expected[3].m_cross1);
         assert (dut.t_high_s3 == expected[3].t_high);
         assert (dut.t_nonzero_s3 == (expected[3].t_low != '0));
         assert (dut.q_s3 == q_q[3]);
@@ -105,10 +116,14 @@ module apy_mont_mul_fv (
         assert (dut.q_s4 == q_q[4]);
       end
       if (valid_q[5]) begin
-        assert (dut.mq_low_s5 == expected[5].mq_low);
-        assert (dut.mq_cross0_s5 == expected[5].mq_cross0);
-        assert (dut.mq_cross1_s5 == expected[5].mq_cross1);
-        assert (dut.mq_high_s5 == expected[5].mq_high);
+        assert (rows_sum(dut.mq_low_s5.sum_row, dut.mq_low_s5.carry_row) == expected[5].mq_low);
+        assert (rows_sum(
+            dut.mq_cross0_s5.sum_row, dut.mq_cross0_s5.carry_row
+        ) == expected[5].mq_cross0);
+        assert (rows_sum(
+            dut.mq_cross1_s5.sum_row, dut.mq_cross1_s5.carry_row
+        ) == expected[5].mq_cross1);
+        assert (rows_sum(dut.mq_high_s5.sum_row, dut.mq_high_s5.carry_row) == expected[5].mq_high);
         assert (dut.t_high_s5 == expected[5].t_high);
         assert (dut.t_nonzero_s5 == (expected[5].t_low != '0));
         assert (dut.q_s5 == q_q[5]);
