@@ -20,23 +20,71 @@ module apy_lane (
   // stage LANE_LATENCY
   localparam int unsigned INNER = LANE_LATENCY - 1;
 
+  // Adder words hold a sum of three 33-bit rows
+  localparam int unsigned SUM_W = 35;
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = (SUM_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
+
+  // Two sum units of four adders each, one on the inputs and one on the
+  // product: x + y, x + y - q, x - y and x - y + q
+  localparam int unsigned UNITS = 2;
+  localparam int unsigned UNIT_IN = 0;
+  localparam int unsigned UNIT_OUT = 1;
+  localparam int unsigned ADD_SUM = 0;
+  localparam int unsigned ADD_SUM_MINUS_Q = 1;
+  localparam int unsigned ADD_DIFF = 2;
+  localparam int unsigned ADD_DIFF_PLUS_Q = 3;
+  localparam int unsigned UNIT_ADDERS = 4;
+  localparam int unsigned ADDERS = UNITS * UNIT_ADDERS;
+
+  typedef logic [SUM_W-1:0] word_t;
+
+  typedef struct packed {
+    word_t sum_row;
+    word_t carry_row;
+  } word_pair_t;
+
   typedef struct packed {
     lane_mode_e mode;
     logic       first;
   } lane_ctrl_t;
+
+  // x + y and x - y mod q, and x - y + q left unreduced
+  typedef struct packed {
+    logic [31:0] add_mod;
+    logic [31:0] sub_mod;
+    logic [31:0] diff_plus_q;
+  } mod_sums_t;
+
+  // 3:2 compressor over whole words
+  function automatic word_pair_t compress(input word_t x, input word_t y, input word_t z);
+    word_pair_t result;
+    result.sum_row   = x ^ y ^ z;
+    result.carry_row = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
+  endfunction
+
+
 
   logic [INNER:1] valid_q;
   lane_ctrl_t ctrl_q[INNER:1];
   logic [31:0] side_q[INNER:1];
   logic [31:0] q_q[INNER:1];
 
-  // Stage 1 operands and sums
-  logic [31:0] in_sum;
-  logic [32:0] in_sum_minus_q;
-  logic [32:0] in_diff;
-  logic [31:0] in_diff_plus_q;
-  logic [31:0] in_add_mod;
-  logic [31:0] in_sub_mod;
+  // Sum units
+  logic [31:0] unit_x[UNITS];
+  logic [31:0] unit_y[UNITS];
+  logic [31:0] unit_q[UNITS];
+  mod_sums_t unit_sums[UNITS];
+  word_t adder_x[ADDERS];
+  word_t adder_y[ADDERS];
+  logic [ADDERS-1:0] adder_carry_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t adder_sum[ADDERS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 1 operands
   logic [31:0] mul_a_d;
   logic [31:0] mul_b_d;
   logic [31:0] side_d;
@@ -49,25 +97,82 @@ module apy_lane (
   logic [31:0] mul_product;
   logic [31:0] prev_product_q;
 
-  // Stage 9 sums
-  logic [31:0] out_u;
-  logic [31:0] out_sum;
-  logic [32:0] out_sum_minus_q;
-  logic [32:0] out_diff;
-  logic [31:0] out_diff_plus_q;
-  logic [31:0] out_add_mod;
-  logic [31:0] out_sub_mod;
+  // Output stage
   lane_out_t out_d;
   logic out_valid_q;
   lane_out_t out_data_q;
 
+  // Carry-select adders in blocks of eight bits. Synthesis rebuilds a whole
+  // `+` to its own timing guess, which leaves nothing for the wires of the
+  // full chip, so the block sums are kept and only the selects chain.
+  for (genvar adder = 0; adder < ADDERS; adder++) begin : g_adder
+    logic [PAD_W-1:0] x_pad;
+    logic [PAD_W-1:0] y_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PAD_W-1:0] sum_pad;
+    logic [BLOCKS:0] block_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] plain;
+    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] carried;
+
+    assign x_pad = PAD_W'(adder_x[adder]);
+    assign y_pad = PAD_W'(adder_y[adder]);
+    assign block_carry[0] = adder_carry_in[adder];
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+      assign plain[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
+          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]);
+      assign carried[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
+          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(1);
+      assign sum_pad[block*BLOCK_W+:BLOCK_W] = block_carry[block] ?
+          carried[block][BLOCK_W-1:0] : plain[block][BLOCK_W-1:0];
+      assign block_carry[block+1] = block_carry[block] ?
+          carried[block][BLOCK_W] : plain[block][BLOCK_W];
+    end
+
+    assign adder_sum[adder] = word_t'(sum_pad);
+  end
+
+  // Differences add the complement and a carry in, in 33 bits where the sign
+  // is needed and in 32 where it is not
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    localparam int unsigned BASE = unit * UNIT_ADDERS;
+    logic [31:0] y_inverted;
+    word_pair_t sum_minus_q_rows;
+    word_pair_t diff_plus_q_rows;
+
+    assign y_inverted = ~unit_y[unit];
+    assign sum_minus_q_rows = compress(
+        word_t'(unit_x[unit]), word_t'(unit_y[unit]), word_t'({1'b1, ~unit_q[unit]})
+    );
+    assign diff_plus_q_rows = compress(
+        word_t'(unit_x[unit]), word_t'(y_inverted), word_t'(unit_q[unit])
+    );
+
+    assign adder_x[BASE+ADD_SUM] = word_t'(unit_x[unit]);
+    assign adder_y[BASE+ADD_SUM] = word_t'(unit_y[unit]);
+    assign adder_carry_in[BASE+ADD_SUM] = 1'b0;
+    assign adder_x[BASE+ADD_SUM_MINUS_Q] = sum_minus_q_rows.sum_row;
+    assign adder_y[BASE+ADD_SUM_MINUS_Q] = sum_minus_q_rows.carry_row;
+    assign adder_carry_in[BASE+ADD_SUM_MINUS_Q] = 1'b1;
+    assign adder_x[BASE+ADD_DIFF] = word_t'(unit_x[unit]);
+    assign adder_y[BASE+ADD_DIFF] = word_t'({1'b1, y_inverted});
+    assign adder_carry_in[BASE+ADD_DIFF] = 1'b1;
+    assign adder_x[BASE+ADD_DIFF_PLUS_Q] = diff_plus_q_rows.sum_row;
+    assign adder_y[BASE+ADD_DIFF_PLUS_Q] = diff_plus_q_rows.carry_row;
+    assign adder_carry_in[BASE+ADD_DIFF_PLUS_Q] = 1'b1;
+
+    assign unit_sums[unit].add_mod = adder_sum[BASE+ADD_SUM_MINUS_Q][32] ?
+        adder_sum[BASE+ADD_SUM][31:0] : adder_sum[BASE+ADD_SUM_MINUS_Q][31:0];
+    assign unit_sums[unit].sub_mod = adder_sum[BASE+ADD_DIFF][32] ?
+        adder_sum[BASE+ADD_DIFF_PLUS_Q][31:0] : adder_sum[BASE+ADD_DIFF][31:0];
+    assign unit_sums[unit].diff_plus_q = adder_sum[BASE+ADD_DIFF_PLUS_Q][31:0];
+  end
+
   // Stage 1 sums from the inputs
-  assign in_sum = in_data.a + in_data.b;
-  assign in_sum_minus_q = 33'(in_data.a) + 33'(in_data.b) - 33'(q);
-  assign in_diff = 33'(in_data.a) - 33'(in_data.b);
-  assign in_diff_plus_q = in_data.a - in_data.b + q;
-  assign in_add_mod = in_sum_minus_q[32] ? in_sum : in_sum_minus_q[31:0];
-  assign in_sub_mod = in_diff[32] ? in_diff_plus_q : in_diff[31:0];
+  assign unit_x[UNIT_IN] = in_data.a;
+  assign unit_y[UNIT_IN] = in_data.b;
+  assign unit_q[UNIT_IN] = q;
 
   // Operand routing. GS multiplies a - b + q, which lies in [1, 2q) and is
   // left unreduced because the multiplier accepts one operand below 2q.
@@ -82,18 +187,18 @@ module apy_lane (
         side_d  = in_data.a;
       end
       MODE_GS: begin
-        mul_a_d = in_diff_plus_q;
+        mul_a_d = unit_sums[UNIT_IN].diff_plus_q;
         mul_b_d = in_data.w;
-        side_d  = in_add_mod;
+        side_d  = unit_sums[UNIT_IN].add_mod;
       end
       MODE_SCALE: begin
         mul_b_d = in_data.w;
       end
       MODE_PADD: begin
-        side_d = in_add_mod;
+        side_d = unit_sums[UNIT_IN].add_mod;
       end
       MODE_PSUB: begin
-        side_d = in_sub_mod;
+        side_d = unit_sums[UNIT_IN].sub_mod;
       end
       default: begin
       end
@@ -157,22 +262,18 @@ module apy_lane (
     end
   end
 
-  // Stage 9 sums
-  assign out_u = (ctrl_q[INNER].mode == MODE_MAC2) ? prev_product_q : side_q[INNER];
-  assign out_sum = out_u + mul_product;
-  assign out_sum_minus_q = 33'(out_u) + 33'(mul_product) - 33'(q_q[INNER]);
-  assign out_diff = 33'(out_u) - 33'(mul_product);
-  assign out_diff_plus_q = out_u - mul_product + q_q[INNER];
-  assign out_add_mod = out_sum_minus_q[32] ? out_sum : out_sum_minus_q[31:0];
-  assign out_sub_mod = out_diff[32] ? out_diff_plus_q : out_diff[31:0];
+  // Output stage sums
+  assign unit_x[UNIT_OUT] = (ctrl_q[INNER].mode == MODE_MAC2) ? prev_product_q : side_q[INNER];
+  assign unit_y[UNIT_OUT] = mul_product;
+  assign unit_q[UNIT_OUT] = q_q[INNER];
 
   // Result selection
   always_comb begin
     out_d = '0;
     unique case (ctrl_q[INNER].mode)
       MODE_CT: begin
-        out_d.x = out_add_mod;
-        out_d.y = out_sub_mod;
+        out_d.x = unit_sums[UNIT_OUT].add_mod;
+        out_d.y = unit_sums[UNIT_OUT].sub_mod;
       end
       MODE_GS: begin
         out_d.x = side_q[INNER];
@@ -185,7 +286,7 @@ module apy_lane (
         out_d.x = side_q[INNER];
       end
       MODE_MAC2: begin
-        out_d.x = ctrl_q[INNER].first ? '0 : out_add_mod;
+        out_d.x = ctrl_q[INNER].first ? '0 : unit_sums[UNIT_OUT].add_mod;
       end
       default: begin
       end
