@@ -35,7 +35,7 @@ package apy_pkg;
   // Fixed latencies
   localparam int unsigned LANE_LATENCY = 9;
   localparam int unsigned SPAD_RD_LATENCY = 2;
-  localparam int unsigned TWID_LATENCY = 9;
+  localparam int unsigned TWID_LATENCY = 10;
   localparam int unsigned RESET_SWEEP_CYCLES = KEY_LINES_PER_BANK;
 
   // Network buffer depths

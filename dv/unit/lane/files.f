@@ -1,4 +1,5 @@
 rtl/apy_pkg.sv
+rtl/apy_ram_1r1w.sv
 rtl/apy_mont_mul.sv
 rtl/apy_lane.sv
 rtl/apy_twiddle.sv
