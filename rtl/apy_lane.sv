@@ -58,7 +58,7 @@ module apy_lane (
   } mod_sums_t;
 
   // 3:2 compressor over whole words
-  function automatic word_pair_t compress(input word_t x, input word_t y, input word_t z);
+  function automatic word_pair_t carry_save(input word_t x, input word_t y, input word_t z);
     word_pair_t result;
     result.sum_row   = x ^ y ^ z;
     result.carry_row = ((x & y) | (x & z) | (y & z)) << 1;
@@ -142,10 +142,10 @@ module apy_lane (
     word_pair_t diff_plus_q_rows;
 
     assign y_inverted = ~unit_y[unit];
-    assign sum_minus_q_rows = compress(
+    assign sum_minus_q_rows = carry_save(
         word_t'(unit_x[unit]), word_t'(unit_y[unit]), word_t'({1'b1, ~unit_q[unit]})
     );
-    assign diff_plus_q_rows = compress(
+    assign diff_plus_q_rows = carry_save(
         word_t'(unit_x[unit]), word_t'(y_inverted), word_t'(unit_q[unit])
     );
 
