@@ -105,11 +105,46 @@ transform keeps the lanes about 90% busy.
 Each butterfly lane (``apy_lane``) is nine stages deep in every mode. The
 first stage selects operands and does the additions that need no product, the
 next seven are the Montgomery multiplier, and the last adds the product and
-corrects by mask. The multiplier (``apy_mont_mul``) splits each 32 by 32
-product into 16 by 16 partial products registered in one stage and summed in
-the next, so no stage holds more than one multiply or one carry-propagate
-add. Every result is canonical in [0, q), so nothing grows across layers, and
-nothing in the lane branches on data.
+corrects by mask. Every result is canonical in [0, q), so nothing grows across
+layers, and nothing in the lane branches on data.
+
+The multiplier (``apy_mont_mul``) splits each 32 by 32 product into 16 by 16
+partial products. Each partial product is an array of AND gates reduced by 4:2
+steps to two rows, a sum and a carry, and the two rows are registered as they
+are, so a multiply stage holds no carry chain. The next stage compresses the
+rows of all partial products of that multiply to two with 3:2 steps and adds
+them in one carry-propagate adder. Its stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - rows of the four partial products of a * b
+   * - 2
+     - low word of T = a * b and its carry into the high word, high partial
+       product summed
+   * - 3
+     - rows of the three partial products of m = T * qinv mod 2^32, high word
+       of T
+   * - 4
+     - m
+   * - 5
+     - rows of the four partial products of m * q
+   * - 6
+     - carry out of the low half of m * q, sum of the high words
+   * - 7
+     - t and t - q side by side, the canonical one picked by the sign of t - q
+
+The adders of the multiplier, of the lane's first and last stages and of the
+twiddle negation are carry-select adders written out with eight-bit blocks,
+whose block sums carry a ``keep``. Synthesis otherwise builds each ``+`` as the
+smallest adder that meets its own timing estimate, which in the full chip
+leaves no room for the wires and the fan-out of the operand registers. With
+the blocks kept, a 50-bit sum is an eight-bit ripple and six selects. In stages
+3 and 5 the registers that feed two partial products have a second copy, also
+kept, so that each copy feeds one AND array.
 
 Scratchpad and address generator
 --------------------------------
@@ -152,9 +187,14 @@ of 64 A entries and 64 B entries, one per resident job (indexed by the job
 identifier), and computes zeta[k] = mont(A[k_lo], B[k_hi]) on request with one
 Montgomery multiplier per lane. Because a step's twiddles are consecutive
 entries of an aligned group of eight, they share one B entry and one row of
-eight A entries, which keeps the read muxes small. The answer comes nine
-cycles after the request, negated by mask for the inverse transform and for
-odd ``BASEMUL`` pairs.
+eight A entries, which keeps the read muxes small. The A and B tables are each
+16 rows of 256 bits behind ``apy_ram_1r1w``, which at 4,096 bits keeps them in
+flops. The answer comes ten cycles after the request: the rows are read in the
+first cycle, each lane picks its A entry and its own copy of the B entry in the
+second, the multiplier takes the next seven, and the last negates by mask for
+the inverse transform and for odd ``BASEMUL`` pairs. Because the compute
+pipeline fetches twiddles ahead of the steps that use them, this latency does
+not show in the lanes' utilization.
 
 This costs LANES multipliers per core, and in return there is no expansion
 before a job starts, no tag to get wrong and nothing left over from another
