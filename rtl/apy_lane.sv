@@ -37,6 +37,8 @@ module apy_lane (
   localparam int unsigned ADD_DIFF_PLUS_Q = 3;
   localparam int unsigned UNIT_ADDERS = 4;
   localparam int unsigned ADDERS = UNITS * UNIT_ADDERS;
+  localparam int unsigned SELECT_COPIES = 4;
+  localparam int unsigned SELECT_BITS = 32 / SELECT_COPIES;
 
   typedef logic [SUM_W-1:0] word_t;
 
@@ -69,6 +71,10 @@ module apy_lane (
 
   logic [INNER:1] valid_q;
   lane_ctrl_t ctrl_q[INNER:1];
+
+  // Copies of the output operand select, each feeding eight bits. keep stops
+  // synthesis from joining them.
+  (* keep *) logic [SELECT_COPIES-1:0] use_previous_q;
   logic [31:0] side_q[INNER:1];
   logic [31:0] q_q[INNER:1];
 
@@ -212,6 +218,7 @@ module apy_lane (
       for (int unsigned stage = 1; stage <= INNER; stage++) begin
         ctrl_q[stage] <= '{mode: MODE_CT, first: 1'b0};
       end
+      use_previous_q <= '0;
     end else begin
       valid_q <= {valid_q[INNER-1:1], in_valid};
       if (in_valid) begin
@@ -221,6 +228,12 @@ module apy_lane (
         if (valid_q[stage-1]) begin
           ctrl_q[stage] <= ctrl_q[stage-1];
         end
+      end
+
+      // The output stage's operand select is decoded one stage early, because
+      // the decode and its fan-out to 32 selects would lead that stage's sums
+      if (valid_q[INNER-1]) begin
+        use_previous_q <= {SELECT_COPIES{ctrl_q[INNER-1].mode == MODE_MAC2}};
       end
     end
   end
@@ -263,7 +276,12 @@ module apy_lane (
   end
 
   // Output stage sums
-  assign unit_x[UNIT_OUT] = (ctrl_q[INNER].mode == MODE_MAC2) ? prev_product_q : side_q[INNER];
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+      unit_x[UNIT_OUT][bit_index] = use_previous_q[bit_index/SELECT_BITS] ?
+          prev_product_q[bit_index] : side_q[INNER][bit_index];
+    end
+  end
   assign unit_y[UNIT_OUT] = mul_product;
   assign unit_q[UNIT_OUT] = q_q[INNER];
 
