@@ -39,7 +39,7 @@ lint:
 	@for build in $(LINT_BUILDS); do \
 	  cores=$${build%%:*}; lanes=$${build##*:}; \
 	  echo "lint CORES=$$cores LANES=$$lanes"; \
-	  verilator --lint-only -Wall -Wno-UNUSEDPARAM -f rtl/apy.f --top-module apy_top \
+	  verilator --lint-only -Wall -f rtl/apy.f --top-module apy_top \
 	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
 	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
 	done

@@ -305,7 +305,7 @@ module apy_dispatch
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // The end's job_id only clears its abort, below
+  // The abort clear below reads each core's job_id directly, not the chosen end's
   /* verilator lint_off UNUSEDSIGNAL */
   job_end_t end_record;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -47,7 +47,7 @@ module apy_dma_out
   logic      [      SOURCES-1:0] source_request;
   logic      [      SOURCES-1:0] source_grant;
   logic      [      SOURCES-1:0] grant;
-  // the one-hot grant is used, not the arbiter's index
+  // The one-hot grant is used, not the index, and pushes are held back by the room count
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [              1:0] grant_index;
   logic                          queue_push_ready;

@@ -102,6 +102,7 @@ module apy_exec #(
   // Issue
   logic issue_valid;
   logic issue_stream;
+  // The twiddle_next flag of the step is not used at issue
   /* verilator lint_off UNUSEDSIGNAL */
   // The stream itself checks twiddle_next
   step_t issue_step;
@@ -130,6 +131,7 @@ module apy_exec #(
   words_t operand_q;
 
   // Lane side
+  // The operand stage reads only some fields of its flow
   /* verilator lint_off UNUSEDSIGNAL */
   // Each stage reads only the fields it acts on
   flow_t operand_flow;
@@ -144,6 +146,7 @@ module apy_exec #(
   lane_in_t [LANES-1:0] lane_in_q;
   words_t buffer_a_q[STREAMS];
   words_t buffer_b_q[STREAMS];
+  // The write side follows its own flow valids, so the lane valids go unread
   /* verilator lint_off UNUSEDSIGNAL */
   // Every lane's valid repeats lane 0's, and only the checker reads them
   logic [LANES-1:0] lane_out_valid;
@@ -151,6 +154,7 @@ module apy_exec #(
   lane_out_t [LANES-1:0] lane_out;
 
   // Write side
+  // The write stages read only some fields of their flows
   /* verilator lint_off UNUSEDSIGNAL */
   flow_t position_flow;
   flow_t result_flow;

@@ -81,6 +81,7 @@ package apy_exec_pkg;
     group_t     write_group;
   } flow_t;
 
+  // The helpers below take whole groups and pairs and use only some of their bits
   /* verilator lint_off UNUSEDSIGNAL */
   // The half flag and the bank bits of the pair are not address bits here
 

@@ -51,6 +51,7 @@ module apy_exec_stream #(
 
   // Data generator
   logic data_valid;
+  // Generator outputs that no datapath step takes
   /* verilator lint_off UNUSEDSIGNAL */
   // The data steps take their twiddles from the FIFO and their write words
   // from the carried group, so these outputs only feed the checkers
@@ -75,6 +76,7 @@ module apy_exec_stream #(
   logic [AGE_W-1:0] grant_age_q;
   logic ripen;
   logic claim;
+  // FIFO status that only the bound checker reads, and a count not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_push_ready;
   logic fifo_pop_valid;

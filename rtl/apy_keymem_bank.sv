@@ -48,8 +48,8 @@ module apy_keymem_bank #(
   logic      [$clog2(BANK_RX_DEPTH+1)-1:0]            rx_count;
   logic      [$clog2(BANK_RX_DEPTH+1)-1:0]            rx_count_next;
   logic                                               rx_held_q;
+  // Read by the bound checker only, because response room keeps the queue from overflowing
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker only, response room keeps the queue from overflowing
   logic                                               rsp_push_ready;
   // verilator lint_on UNUSEDSIGNAL
 

@@ -36,6 +36,7 @@ module apy_noc_plane #(
 
   // Input side
   logic  [ INPUTS-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  // FIFO readies and output credits go to the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only, credits keep the FIFOs from overflowing
   logic  [ INPUTS-1:0]                   fifo_push_ready;

@@ -26,7 +26,6 @@ package apy_pkg;
   localparam int unsigned BEAT_W = 256;
   localparam int unsigned LINE_W = 512;
   localparam int unsigned HOST_ADDR_W = 64;
-  localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned CTX_W = 8;
   localparam int unsigned BEAT_COUNT_W = 10;
@@ -36,7 +35,6 @@ package apy_pkg;
   localparam int unsigned LANE_LATENCY = 9;
   localparam int unsigned SPAD_RD_LATENCY = 2;
   localparam int unsigned TWID_LATENCY = 9;
-  localparam int unsigned RESET_SWEEP_CYCLES = KEY_LINES_PER_BANK;
 
   // Network buffer depths
   localparam int unsigned NOC_IN_DEPTH = 4;

@@ -4,11 +4,11 @@
 // promotion only moves a pointer and every notice finds its job by job_id and
 // tag. A job ends once it has issued its whole program, stopped or been
 // aborted, and nothing of it is left in flight.
-
-// The sequencer needs no core number, and keeps the parameter of the core units.
-/* verilator lint_off UNUSEDPARAM */
 module apy_seq #(
+    // The core passes its number to every unit, and the sequencer has no use for it
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned CORE_ID = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -65,8 +65,6 @@ module apy_seq #(
     input  logic                         mover_seq_notice_valid,
     input  apy_pkg::cmd_done_t           mover_seq_notice
 );
-
-  /* verilator lint_on UNUSEDPARAM */
 
   import apy_pkg::*;
   import apy_seq_pkg::*;

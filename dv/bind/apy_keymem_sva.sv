@@ -137,7 +137,7 @@ module apy_keymem_sva #(
       release_sweep_q && $past(release_sweep_q) |-> $stable(key_bank_release_ctx));
 
   a_reset_sweep_length :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reset_cycles_q) <= RESET_SWEEP_CYCLES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(reset_cycles_q) <= LINES);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -10,6 +10,7 @@ module tb_keybank;
   localparam int unsigned WINDOW = 4;
   localparam int unsigned SEARCH_LIMIT = 2 * LINES + 16;
   localparam int unsigned RELEASE_LIMIT = 2 * LINES + 4;
+  localparam int unsigned RESET_SWEEP_CYCLES = 256;
   localparam int unsigned RESET_LIMIT = RESET_SWEEP_CYCLES + 4;
   localparam int unsigned RANDOM_REQUESTS = 12000;
   localparam int unsigned QUIET_TIMEOUT = 4000;
