@@ -130,6 +130,15 @@ module apy_keymem_bank #(
   logic                                               out_valid_q;
   flit_t                                              out_flit_q;
 
+  // Stored tag of a line with the pending tag write applied. Every input is an argument,
+  // because a continuous assignment evaluates a function again only when an argument changes.
+  function automatic logic [CTX_W-1:0] current_tag(
+      input logic pending, input logic [INDEX_W-1:0] pending_index,
+      input logic [CTX_W-1:0] pending_value, input logic [INDEX_W-1:0] index,
+      input logic [CTX_W-1:0] stored);
+    return (pending && (pending_index == index)) ? pending_value : stored;
+  endfunction
+
   // Receive path
   apy_fifo #(
       .WIDTH(FLIT_W),
@@ -201,8 +210,9 @@ module apy_keymem_bank #(
 
   // Tag check. A write is kept only on a free or own line and when both of its flits carry one
   // address and context. Context 0 owns nothing, so it neither reads nor writes a line.
-  assign access_tag = (tag_write_q && (tag_index_q == head_index)) ?
-      tag_value_q : tags_q[head_index];
+  assign access_tag = current_tag(
+      tag_write_q, tag_index_q, tag_value_q, head_index, tags_q[head_index]
+  );
   assign read_hit = (head_flit.hdr.ctx != '0) && (access_tag == head_flit.hdr.ctx);
   assign write_ok = (head_flit.hdr.ctx != '0) &&
       ((access_tag == '0) || (access_tag == head_flit.hdr.ctx)) &&
@@ -315,10 +325,13 @@ module apy_keymem_bank #(
   // comes late, so it picks among finished candidates.
   assign sweep_start = key_bank_release_start && !reset_sweep_q && !release_sweep_q;
   assign sweep_next_line = sweep_index_q + 1'b1;
-  assign sweep_tag = (tag_write_q && (tag_index_q == sweep_index_q)) ? tag_value_q : sweep_stored_q;
-  assign next_line_tag = (tag_write_q && (tag_index_q == sweep_next_line)) ?
-      tag_value_q : tags_q[sweep_next_line];
-  assign first_line_tag = (tag_write_q && (tag_index_q == '0)) ? tag_value_q : tags_q[0];
+  assign sweep_tag = current_tag(
+      tag_write_q, tag_index_q, tag_value_q, sweep_index_q, sweep_stored_q
+  );
+  assign next_line_tag = current_tag(
+      tag_write_q, tag_index_q, tag_value_q, sweep_next_line, tags_q[sweep_next_line]
+  );
+  assign first_line_tag = current_tag(tag_write_q, tag_index_q, tag_value_q, '0, tags_q[0]);
 
   always_comb begin
     if (sweep_step) begin
