@@ -76,7 +76,6 @@ module apy_seq #(
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SEED_BEAT_W = $clog2(SEED_BEATS);
   localparam int unsigned SUM_W = FAULT_W + 2;
-  localparam int unsigned ORDER_W = $clog2(PROG_MAX);
 
   typedef struct packed {
     logic [3:0]         log2n;
@@ -98,8 +97,8 @@ module apy_seq #(
   // Job table, indexed by job_id
   logic      [         JOBS-1:0] job_valid_q;
   logic      [         JOBS-1:0] job_generation_q;
-  job_ctrl_t                     job_ctrl_q         [   JOBS];
-  job_data_t                     job_data_q         [   JOBS];
+  job_ctrl_t                     job_ctrl_q         [JOBS];
+  job_data_t                     job_data_q         [JOBS];
 
   // Residency
   logic                          current_valid_q;
@@ -137,7 +136,7 @@ module apy_seq #(
   logic      [      FAULT_W-1:0] fault_count_q;
   logic                          fault_line_valid_q;
   logic      [   KEY_LINE_W-1:0] fault_line_q;
-  logic      [      ORDER_W-1:0] fault_order_q;
+  logic      [              7:0] fault_index_q;
   logic      [      CYCLE_W-1:0] cycles_q;
   logic                          end_valid_q;
 
@@ -190,17 +189,10 @@ module apy_seq #(
   logic                          dma_hit;
   logic      [              7:0] dma_index;
   logic                          key_hit;
+  logic      [              7:0] key_index;
   logic      [        SUM_W-1:0] fault_sum;
 
-  // Issue order of key and DMA instructions
-  logic                          key_cmd_seen_q;
-  logic                          key_issued;
-  logic                          dma_issued_q;
-  logic      [  TAG_INDEX_W-1:0] dma_issued_entry_q;
-  logic      [      ORDER_W-1:0] issue_order_q;
-  logic      [      ORDER_W-1:0] key_order_q;
-  logic      [      ORDER_W-1:0] dma_order_q        [ENTRIES];
-  logic      [      ORDER_W-1:0] dma_order;
+  // First faulting instruction
   logic                          key_fault_new;
   logic                          dma_fault_new;
   logic                          key_before_record;
@@ -450,6 +442,7 @@ module apy_seq #(
       .key_seq_cmd_ready  (key_seq_cmd_ready),
       .seq_key_cmd        (seq_key_cmd),
       .key_seq_done_valid (key_hit),
+      .key_index          (key_index),
       .issue_dma_valid    (issue_dma_valid),
       .issue_dma_ready    (issue_dma_ready),
       .issue_dma_cmd      (issue_dma_cmd),
@@ -564,39 +557,16 @@ module apy_seq #(
     end
   end
 
-  // Issue order of the instructions that report key faults. Notices of key reads that run side
-  // by side (a KLOAD beside KEYSTOREs, or several KEYSTOREs) arrive in any order, so each is
-  // stamped when it issues. Both kinds are seen one cycle after their issue, the key command
-  // when its valid rises and the DMA command from a register, so the two never meet in a cycle.
-  assign key_issued = seq_key_cmd_valid && !key_cmd_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_cmd_seen_q     <= 1'b0;
-      dma_issued_q       <= 1'b0;
-      dma_issued_entry_q <= '0;
-      issue_order_q      <= '0;
-    end else begin
-      key_cmd_seen_q     <= seq_key_cmd_valid;
-      dma_issued_q       <= issue_dma_valid;
-      dma_issued_entry_q <= issue_dma_cmd.tag[TAG_INDEX_W-1:0];
-      if (start_q) issue_order_q <= '0;
-      else if (key_issued || dma_issued_q) issue_order_q <= issue_order_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (key_issued) key_order_q <= issue_order_q;
-    if (dma_issued_q) dma_order_q[dma_issued_entry_q] <= issue_order_q;
-  end
-
-  // Earliest faulting instruction wins. A key done and a DMA notice can arrive together.
-  assign dma_order = dma_order_q[mover_seq_notice.tag[TAG_INDEX_W-1:0]];
+  // Earliest faulting instruction wins. Notices of key reads that run side by side (a KLOAD
+  // beside KEYSTOREs, or several KEYSTOREs) arrive in any order, so each fault is ranked by the
+  // index of its instruction, which the scoreboard entry holds. Issue is in order and a program
+  // has at most 256 instructions, so the index never wraps within a job. A key done and a DMA
+  // notice can arrive together.
   assign key_fault_new = key_hit && key_seq_done.fault_line_valid;
   assign dma_fault_new = dma_hit && mover_seq_notice.fault_line_valid;
-  assign key_before_record = !fault_line_valid_q || (key_order_q < fault_order_q);
-  assign dma_before_record = !fault_line_valid_q || (dma_order < fault_order_q);
-  assign key_before_dma = key_order_q < dma_order;
+  assign key_before_record = !fault_line_valid_q || (key_index < fault_index_q);
+  assign dma_before_record = !fault_line_valid_q || (dma_index < fault_index_q);
+  assign key_before_dma = key_index < dma_index;
   assign key_fault_take = key_fault_new && key_before_record && !(dma_fault_new && !key_before_dma);
   assign dma_fault_take = dma_fault_new && dma_before_record && !(key_fault_new && key_before_dma);
 
@@ -609,22 +579,22 @@ module apy_seq #(
       fault_count_q      <= '0;
       fault_line_valid_q <= 1'b0;
       fault_line_q       <= '0;
-      fault_order_q      <= '0;
+      fault_index_q      <= '0;
     end else if (start_q) begin
       fault_count_q      <= '0;
       fault_line_valid_q <= 1'b0;
       fault_line_q       <= '0;
-      fault_order_q      <= '0;
+      fault_index_q      <= '0;
     end else begin
       fault_count_q <= (fault_sum[SUM_W-1:FAULT_W] != '0) ? '1 : fault_sum[FAULT_W-1:0];
       if (key_fault_take) begin
         fault_line_valid_q <= 1'b1;
         fault_line_q       <= key_seq_done.fault_line;
-        fault_order_q      <= key_order_q;
+        fault_index_q      <= key_index;
       end else if (dma_fault_take) begin
         fault_line_valid_q <= 1'b1;
         fault_line_q       <= mover_seq_notice.fault_line;
-        fault_order_q      <= dma_order;
+        fault_index_q      <= dma_index;
       end
     end
   end

@@ -35,6 +35,7 @@ module apy_seq_issue
     input  logic                                   key_seq_cmd_ready,
     output key_cmd_t                               seq_key_cmd,
     input  logic                                   key_seq_done_valid,
+    output logic      [      7:0]                  key_index,
     // DMA commands and their notices
     output logic                                   issue_dma_valid,
     input  logic                                   issue_dma_ready,
@@ -400,6 +401,7 @@ module apy_seq_issue
   assign seq_exec_cmd       = seq_exec_cmd_q;
   assign seq_key_cmd_valid  = seq_key_cmd_valid_q;
   assign seq_key_cmd        = seq_key_cmd_q;
+  assign key_index          = entry_index[ENTRY_KEY];
 
   // DMA command, pushed into the current queue in the issue cycle
   assign issue_dma_valid    = issue_fire && (s2_q.unit == UNIT_DMA);

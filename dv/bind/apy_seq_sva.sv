@@ -56,6 +56,7 @@ module apy_seq_sva
     // issue and scoreboard
     input logic                      issue_fire,
     input logic        [ENTRY_W-1:0] issue_entry,
+    input logic        [        7:0] issue_index,
     input logic                      issue_illegal,
     input resource_t                 issue_reads,
     input resource_t                 issue_writes,
@@ -70,9 +71,7 @@ module apy_seq_sva
     input cmd_done_t                 key_seq_done,
     input logic                      dma_hit,
     input logic        [        7:0] dma_index,
-    input cmd_done_t                 mover_seq_notice,
-    input logic                      key_issued,
-    input logic                      dma_issued_q
+    input cmd_done_t                 mover_seq_notice
 );
 
   localparam int unsigned IQ_ROWS = IQ_DEPTH / 4;
@@ -135,8 +134,25 @@ module apy_seq_sva
       core_disp_end_valid |-> (core_disp_end.fault_line_valid == model_fault_valid_q)
           && (!model_fault_valid_q || (core_disp_end.fault_line == model_fault_line_q)));
 
-  issue_stamps_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(key_issued && dma_issued_q));
+  // Faults are ranked by instruction index, which must rise from one issue to the next
+  logic       issued_q;
+  logic [7:0] issued_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q       <= 1'b0;
+      issued_index_q <= '0;
+    end else if (start_q) begin
+      issued_q <= 1'b0;
+    end else if (issue_fire) begin
+      issued_q       <= 1'b1;
+      issued_index_q <= issue_index;
+    end
+  end
+
+  issue_index_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_fire && issued_q |-> (issue_index > issued_index_q));
 
   // Handshakes hold until taken
   end_stable :
@@ -311,6 +327,7 @@ bind apy_seq apy_seq_sva u_apy_seq_sva (
     .request_beat_q        (u_fetch.request_beat_q),
     .issue_fire            (u_issue.issue_fire),
     .issue_entry           (u_issue.issue_entry),
+    .issue_index           (u_issue.s2_q.index),
     .issue_illegal         (u_issue.s2_q.illegal),
     .issue_reads           (u_issue.s2_q.reads),
     .issue_writes          (u_issue.s2_q.writes),
@@ -318,13 +335,11 @@ bind apy_seq apy_seq_sva u_apy_seq_sva (
     .entry_valid_q         (u_issue.u_score.valid_q),
     .entry_reads_q         (u_issue.u_score.reads_q),
     .entry_writes_q        (u_issue.u_score.writes_q),
-    .key_index             (u_issue.entry_index[ENTRY_KEY]),
+    .key_index             (key_index),
     .start_q               (start_q),
     .key_hit               (key_hit),
     .key_seq_done          (key_seq_done),
     .dma_hit               (dma_hit),
     .dma_index             (dma_index),
-    .mover_seq_notice      (mover_seq_notice),
-    .key_issued            (key_issued),
-    .dma_issued_q          (dma_issued_q)
+    .mover_seq_notice      (mover_seq_notice)
 );
