@@ -45,7 +45,7 @@ module apy_seq_score
     end
   end
 
-  // Instruction index, read only for error reports
+  // Instruction index, read for error reports and to rank key faults
   always_ff @(posedge clk) begin
     if (alloc_valid) index_q[alloc_entry] <= alloc_index;
   end
