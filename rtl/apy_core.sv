@@ -125,9 +125,7 @@ module apy_core #(
   logic [SPAD_BANKS-1:0] spad_key_rd_grant;
 
   // Sequencer
-  apy_seq #(
-      .CORE_ID(CORE_ID)
-  ) u_seq (
+  apy_seq u_seq (
       .clk(clk),
       .rst_n(rst_n),
       .disp_core_job_valid(disp_core_job_valid),

@@ -4,12 +4,7 @@
 // promotion only moves a pointer and every notice finds its job by job_id and
 // tag. A job ends once it has issued its whole program, stopped or been
 // aborted, and nothing of it is left in flight.
-module apy_seq #(
-    // The core passes its number to every unit, and the sequencer has no use for it
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned CORE_ID = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module apy_seq (
     input  logic                         clk,
     input  logic                         rst_n,
     // dispatcher
