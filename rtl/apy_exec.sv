@@ -104,7 +104,6 @@ module apy_exec #(
   logic issue_stream;
   // The twiddle_next flag of the step is not used at issue
   /* verilator lint_off UNUSEDSIGNAL */
-  // The stream itself checks twiddle_next
   step_t issue_step;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] issue_slot;
@@ -133,7 +132,6 @@ module apy_exec #(
   // Lane side
   // The operand stage reads only some fields of its flow
   /* verilator lint_off UNUSEDSIGNAL */
-  // Each stage reads only the fields it acts on
   flow_t operand_flow;
   /* verilator lint_on UNUSEDSIGNAL */
   words_t buffer_a;
@@ -148,7 +146,6 @@ module apy_exec #(
   words_t buffer_b_q[STREAMS];
   // The write side follows its own flow valids, so the lane valids go unread
   /* verilator lint_off UNUSEDSIGNAL */
-  // Every lane's valid repeats lane 0's, and only the checker reads them
   logic [LANES-1:0] lane_out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   lane_out_t [LANES-1:0] lane_out;

@@ -83,8 +83,6 @@ package apy_exec_pkg;
 
   // The helpers below take whole groups and pairs and use only some of their bits
   /* verilator lint_off UNUSEDSIGNAL */
-  // The half flag and the bank bits of the pair are not address bits here
-
   // Pair index of one position
   function automatic logic [PAIR_W-1:0] group_pair(input group_t group,
                                                    input logic [POSITION_BITS-1:0] position);

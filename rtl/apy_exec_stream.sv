@@ -51,10 +51,9 @@ module apy_exec_stream #(
 
   // Data generator
   logic data_valid;
-  // Generator outputs that no datapath step takes
-  /* verilator lint_off UNUSEDSIGNAL */
   // The data steps take their twiddles from the FIFO and their write words
-  // from the carried group, so these outputs only feed the checkers
+  // from the carried group, so these generator outputs only feed the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0][PAIR_W-1:0] data_write_pair;
   logic [LANES-1:0] data_position_valid;
   logic [LANES-1:0][TWID_INDEX_W-1:0] data_twiddle_index;
