@@ -176,8 +176,9 @@ needs (cores and lanes).
        resident keys at N = 64 and 256, host memory in profile 3, for the
        cores-busy figures of short jobs (below)
    * - ``ctl_abort``, ``ctl_disable``, ``ctl_release``,
-       ``ctl_full_queue``, ``ctl_bus_error``, ``ctl_reset``
-     - 8 cores, 4 lanes
+       ``ctl_full_queue``, ``ctl_bus_error``, ``ctl_reset``,
+       ``ctl_completion_order``
+     - 8 cores, 4 lanes (the last one core, 2 lanes)
      - abort, disable, release, full completion queues, ring errors and
        reset while other rings' control commands are outstanding
        (*Control commands outstanding*)
@@ -189,9 +190,10 @@ The cores-busy target is stated for the default build with 64 jobs queued
 and keys resident, and ``multicore_c8`` measures it at N = 1,024. The
 ``busy_short_*`` tests run the same pattern with short jobs, where the
 dispatcher's control port rather than the cores sets the pace. Their figures
-are reported beside the target and are not held to it, and the target's own
-row leaves them out. ``dv/perf_report.py`` takes the monitor's window that
-holds the 64 jobs. A run whose 64 jobs fall into several windows, because
+are reported beside the target and are not held to it. The target's own row
+leaves them out, and the control-command tests below as well, because their
+host memory is slow on purpose. ``dv/perf_report.py`` takes the monitor's
+window that holds the 64 jobs. A run whose 64 jobs fall into several windows, because
 every core went idle in between, has no sample and fails its row.
 
 .. list-table:: Cores busy, 64 jobs on resident keys, host memory profile 3
@@ -208,18 +210,23 @@ every core went idle in between, has no sample and fails its row.
      - 83.3% (9,904 cycles)
 
 These are the figures of the dispatcher that keeps one control command in
-flight. At N = 64 no job was ever promoted from the pending slot, so every
-core waited for its next descriptor.
+flight. The windows come to 127 to 182 cycles a job, and at N = 64 no job
+was promoted from the pending slot, so the cores waited for descriptors
+rather than the other way round. The N = 64 figure also moves with the
+testbench seed. Over the test's own seed and three others it ranged from
+54.5% to 93.1% at eight cores and from 41.6% to 59.0% at sixteen, while the
+window stayed between 8,100 and 9,500 cycles. It therefore follows how long
+each job stays current more than how many jobs the block completes.
 
 Control commands outstanding
 ----------------------------
 
-These tests run eight rings on eight cores with a host memory that answers
-slowly (profile 2) or in gathered rounds (profile 4), so that a dispatcher
-that keeps several descriptor reads and completion writes in flight would
-have them outstanding when the event under test arrives. Every ring other
-than the one under test streams short HLOAD, NTT and HSTORE jobs that are
-checked in full. The outcomes come from the model and from the interface
+These tests run eight rings, on eight cores but for the last, with a host
+memory that answers slowly (profile 2) or in gathered rounds (profile 4), so
+that a dispatcher that keeps several descriptor reads and completion writes
+in flight would have them outstanding when the event under test arrives.
+Every ring other than the one under test streams short HLOAD, NTT and HSTORE
+jobs that are checked in full. The outcomes come from the model and from the interface
 specification's sections *Rings and completions*, *Errors*, *Abort*, *Key
 memory* and *Reset*.
 
@@ -235,9 +242,9 @@ memory* and *Reset*.
        cycles before the abort, and with only queued jobs, aborted 0 to
        2,000 cycles after the doorbell
      - every fetched job ends ``ABORTED``, the ring ends disabled and idle,
-       the other rings' jobs are unaffected, the ring runs again; where the
-       ring can hold only one job, the testbench's abort checks are armed
-       as well
+       the other rings' jobs are unaffected and the ring runs again. Where
+       the ring can hold only one job, the testbench's abort checks are
+       armed as well
    * - ``ctl_disable``
      - ``ENABLE`` cleared 0 to 2,500 cycles after a doorbell, with earlier
        jobs of the ring fetched or not, in seven rounds
@@ -254,11 +261,11 @@ memory* and *Reset*.
        their releases
    * - ``ctl_full_queue``
      - a two-entry ring whose host consumes late, a four-entry ring with four
-       long jobs in flight, five streaming rings; then a completion write
-       held without a response
+       long jobs in flight and five streaming rings, then a completion
+       write held without a response
      - ``SQ_HEAD`` never passes the reservation, exactly one descriptor per
-       consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL`` and
-       the interrupt bit wait for the held response
+       consumed entry is fetched, phase bits follow the wrap, ``CQ_TAIL``,
+       ``IDLE`` and the interrupt bit wait for the held response
    * - ``ctl_bus_error``
      - DECERR on the fourth descriptor of a ring with long jobs before it,
        SLVERR on the first descriptor of another, SLVERR on the second
@@ -269,11 +276,17 @@ memory* and *Reset*.
        interrupt error bits are set and raise ``irq``, the other rings and
        the fetched jobs complete, the rings run again on fresh queues
    * - ``ctl_reset``
-     - reset while all eight rings stream, once with the port frozen at six
-       bursts, once in gathered rounds and once in profile 3
+     - reset while all eight rings stream, once with the port frozen at
+       three or more bursts, once in gathered rounds and once in profile 3
      - a register write and read in the first cycle after reset, rings set
        up and rung during the reset sweep, registers at their reset values,
        fresh jobs correct
+   * - ``ctl_completion_order``
+     - eight rings on one core, every job with its own tag and program
+       length, one ring of two entries consumed one at a time so that its
+       completions wrap twice, in profiles 2 and 4
+     - each ring's records land in the order its jobs were fetched, which
+       on one core is the order they end, with the phase bit of each lap
 
 Where the specification leaves the outcome to timing, the test accepts every
 allowed one. A job submitted with ``maybe`` in the model may or may not be
@@ -288,20 +301,21 @@ completion of one aborted job while another job of the same ring still
 drains, which the specification allows, so rounds that can leave more than
 one job on the aborted ring rely on the write checker alone.
 
-These points of the specification are open, and the tests accept either
-outcome:
+Two points of the specification are open. The first is whether a
+descriptor read in flight when ``ENABLE`` is cleared is dropped or completes
+the fetch (for an abort it is dropped), and ``ctl_disable`` accepts either.
+The second is whether ``CQ_TAIL`` may count a later entry whose write
+response returns before an earlier entry's. No test holds one completion's
+response while a later completion of the same ring is written, so none
+depends on it.
 
-* whether a descriptor read in flight when ``ENABLE`` is cleared is dropped
-  or completes the fetch (for an abort it is dropped),
-* whether ``IDLE`` may read one while the ring's last completion write waits
-  for its response (``ctl_full_queue`` reads only ``ENABLED`` then),
-* whether ``CQ_TAIL`` may count a later entry whose write response returns
-  before an earlier entry's. No test holds one completion's response while
-  a later completion of the same ring is written.
-
-Two rules needed a reading. After a descriptor read error ``SQ_HEAD`` stays
-at the failing descriptor, so the descriptors behind it are taken as never
-fetched, even where their reads returned first. The release refusal for a
+Three rules needed a reading. A completion counts as written once its
+write response has arrived, as ``CQ_TAIL`` counts it, so ``IDLE`` stays low
+while a completion write of the ring waits for its response, and
+``CQ_TAIL`` has caught up with ``SQ_HEAD`` when ``IDLE`` is seen. After a
+descriptor read error ``SQ_HEAD`` stays at the failing descriptor, so the
+descriptors behind it are taken as never fetched, even where their reads
+returned first. The release refusal for a
 fetched job of the context that has not completed cannot be reached from the
 ports, because ``CONTEXT`` cannot change until the ring is idle, and the
 refusal for a bound context covers it.

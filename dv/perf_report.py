@@ -111,11 +111,15 @@ def interleaved_samples(runs):
 
 SHORT_JOB_PREFIX = "busy_short_"
 
+# Windows of these tests hold short jobs or a slow host memory, which is not
+# the condition the target is stated for, so the target's row leaves them out
+NOT_BUSY_TARGET = (SHORT_JOB_PREFIX, "ctl_")
+
 
 def busy_samples(runs):
     samples = []
     for run in runs:
-        if run["test"].startswith(SHORT_JOB_PREFIX):
+        if run["test"].startswith(NOT_BUSY_TARGET):
             continue
         for figure, fields in run["lines"]:
             if figure == "cores_busy" and number(fields, "jobs") >= 64:
@@ -375,9 +379,11 @@ def short_jobs(runs):
                 lengths = [number(fields, "end") - number(fields, "current") + 1 for fields in jobs]
                 promoted = sum(fields["promoted"] == "1" for fields in jobs)
                 for fields in windows:
+                    per_job = number(fields, "window") / max(number(fields, "jobs"), 1)
                     details.append(f"  {run['test']:24s} {run['simulator']:10s} window of "
-                                   f"{fields['jobs']} jobs: {fields['window']} cycles, "
-                                   f"{fields['busy']} core cycles busy, {fields['value']} %")
+                                   f"{fields['jobs']} jobs: {fields['window']} cycles "
+                                   f"({per_job:.0f} a job), {fields['busy']} core cycles "
+                                   f"busy, {fields['value']} %")
                 if jobs:
                     details.append(f"  {run['test']:24s} {run['simulator']:10s} last {len(jobs)} "
                                    f"jobs of {min(lengths)} to {max(lengths)} cycles (mean "
