@@ -87,9 +87,6 @@ foreach {name value} $option(params) {
 }
 read_rtl -top $option(top) -define APY_ASAP7_MACROS {*}$parameter_words $sources
 
-# The mover's landing FIFO is the largest array in flops (32 x 303 bits)
-set_memory_limit 16384
-
 proc modules_below {module} {
   global units_below
   set found {}
