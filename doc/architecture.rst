@@ -183,6 +183,13 @@ rule a head flit waits for at most one packet of each other input, so at most
 2 * (inputs - 1) cycles in which its output holds at least two credits: 16 cycles on the
 request plane and 46 on the response plane at eight cores.
 
+The output arbiters start from flops. Each input decodes a flit's route as it
+enters and keeps the decoded routes in a shift register beside its FIFO, in
+queue order, and its request to each output is registered a cycle ahead from
+the next head, count and hold. The only signal that reaches an arbiter
+through logic is the sender's valid, which completes a two-flit packet whose
+second flit arrives in the same cycle.
+
 A target accepts a read only while it can place the response, and every
 initiator reserves room for a response before it sends the request. Those two
 rules keep the planes from deadlocking each other.

@@ -34,23 +34,40 @@ module apy_noc_plane #(
   localparam int unsigned MAX_DEPTH = (LOW_DEPTH > HIGH_DEPTH) ? LOW_DEPTH : HIGH_DEPTH;
   localparam int unsigned CREDIT_W = $clog2(MAX_DEPTH + 1);
 
+  // Route of a queued flit, decoded as it enters
+  typedef struct packed {
+    logic               two_start;
+    logic               drop;
+    logic [OUTPUTS-1:0] output_hit;
+  } route_info_t;
+
   // Input side
-  logic  [ INPUTS-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  logic        [ INPUTS-1:0][FIFO_COUNT_W-1:0] fifo_count;
+  logic        [ INPUTS-1:0]                   fifo_push_ready;
   // verilator lint_off UNUSEDSIGNAL
-  // Read by the bound checker only, credits keep the FIFOs from overflowing
-  logic  [ INPUTS-1:0]                   fifo_push_ready;
-  logic  [OUTPUTS-1:0][    CREDIT_W-1:0] output_credits;
+  // Read by the bound checker only. The arbiters take the route from queue_info_q and
+  // eligibility from the registered requests.
+  logic        [ INPUTS-1:0][     ROUTE_W-1:0] head_route;
+  logic        [ INPUTS-1:0]                   head_complete;
+  logic        [ INPUTS-1:0]                   head_eligible;
+  logic        [OUTPUTS-1:0][    CREDIT_W-1:0] output_credits;
   // verilator lint_on UNUSEDSIGNAL
-  flit_t [ INPUTS-1:0]                   head_flit;
-  logic  [ INPUTS-1:0][     ROUTE_W-1:0] head_route;
-  logic  [ INPUTS-1:0]                   head_valid;
-  logic  [ INPUTS-1:0]                   head_two_start;
-  logic  [ INPUTS-1:0]                   head_complete;
-  logic  [ INPUTS-1:0]                   head_eligible;
-  logic  [ INPUTS-1:0]                   head_drop;
-  logic  [ INPUTS-1:0]                   input_pop;
-  logic  [ INPUTS-1:0]                   input_hold_q;
-  logic  [ INPUTS-1:0]                   input_credit_q;
+  route_info_t [ INPUTS-1:0]                   push_info;
+  route_info_t [ INPUTS-1:0][NOC_IN_DEPTH-1:0] queue_info_q;
+  route_info_t [ INPUTS-1:0][NOC_IN_DEPTH-1:0] queue_info_next;
+  logic        [ INPUTS-1:0][FIFO_COUNT_W-1:0] count_next;
+  logic        [ INPUTS-1:0]                   hold_next;
+  logic        [ INPUTS-1:0][     OUTPUTS:0]   ready_q;
+  logic        [ INPUTS-1:0][     OUTPUTS:0]   waiting_q;
+  logic        [ INPUTS-1:0]                   push_fire;
+  logic        [ INPUTS-1:0]                   pop_fire;
+  flit_t       [ INPUTS-1:0]                   head_flit;
+  logic        [ INPUTS-1:0]                   head_valid;
+  logic        [ INPUTS-1:0]                   head_two_start;
+  logic        [ INPUTS-1:0]                   head_drop;
+  logic        [ INPUTS-1:0]                   input_pop;
+  logic        [ INPUTS-1:0]                   input_hold_q;
+  logic        [ INPUTS-1:0]                   input_credit_q;
 
   // Output side
   logic  [OUTPUTS-1:0][      INPUTS-1:0] output_request;
@@ -87,12 +104,77 @@ module apy_noc_plane #(
     assign head_route[i] = pop_data[FLIT_W+:ROUTE_W];
     assign head_flit[i] = pop_data[FLIT_W-1:0];
 
+    // Route decode
+    always_comb begin
+      push_info[i].two_start = is_two_flit(sender_plane_flit[i].hdr.ftype) &&
+          !sender_plane_flit[i].hdr.last;
+      push_info[i].drop = (sender_plane_route[i] == ROUTE_W'(OUTPUTS));
+      for (int unsigned o = 0; o < OUTPUTS; o++) begin
+        push_info[i].output_hit[o] = (sender_plane_route[i] == ROUTE_W'(o));
+      end
+    end
+
+    // The decoded routes shadow the FIFO in queue order, so the head's sits in entry 0 and
+    // the arbiters read it from a register rather than through the FIFO's read mux.
+    assign push_fire[i] = sender_plane_valid[i] && fifo_push_ready[i];
+    assign pop_fire[i]  = input_pop[i] && head_valid[i];
+
+    for (genvar k = 0; k < NOC_IN_DEPTH; k++) begin : g_queue
+      route_info_t behind;
+
+      if (k + 1 < NOC_IN_DEPTH) begin : g_behind
+        assign behind = queue_info_q[i][k+1];
+      end else begin : g_last
+        assign behind = push_info[i];
+      end
+
+      always_comb begin
+        queue_info_next[i][k] = queue_info_q[i][k];
+        if (pop_fire[i]) begin
+          if (32'(fifo_count[i]) > k + 1) begin
+            queue_info_next[i][k] = behind;
+          end else if (push_fire[i] && (32'(fifo_count[i]) == k + 1)) begin
+            queue_info_next[i][k] = push_info[i];
+          end
+        end else if (push_fire[i] && (32'(fifo_count[i]) == k)) begin
+          queue_info_next[i][k] = push_info[i];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        queue_info_q[i][k] <= queue_info_next[i][k];
+      end
+    end
+
     // Two-flit packets wait for their second flit, which may still be on the input wires
-    assign head_two_start[i] = is_two_flit(head_flit[i].hdr.ftype) && !head_flit[i].hdr.last;
+    assign head_two_start[i] = queue_info_q[i][0].two_start;
     assign head_complete[i] = !head_two_start[i] || (fifo_count[i] >= FIFO_COUNT_W'(2)) ||
         ((fifo_count[i] == FIFO_COUNT_W'(1)) && sender_plane_valid[i]);
     assign head_eligible[i] = head_valid[i] && head_complete[i] && !input_hold_q[i];
-    assign head_drop[i] = head_eligible[i] && (head_route[i] == ROUTE_W'(OUTPUTS));
+
+    // Requests of the next cycle, per output and for the drop (bit OUTPUTS). A head counts
+    // as ready when it is complete without help from the input wires, and as waiting when
+    // it is a first flit whose second flit must arrive in that cycle. Only the sender's
+    // valid is then left between these registers and the arbiters.
+    assign count_next[i] = fifo_count[i] + FIFO_COUNT_W'(push_fire[i]) -
+        FIFO_COUNT_W'(pop_fire[i]);
+    assign hold_next[i] = input_pop[i] ? (head_two_start[i] && !head_drop[i]) : input_hold_q[i];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_q[i]   <= '0;
+        waiting_q[i] <= '0;
+      end else begin
+        ready_q[i] <= {queue_info_next[i][0].drop, queue_info_next[i][0].output_hit} &
+            {(OUTPUTS + 1) {(count_next[i] != '0) && !hold_next[i] &&
+            (!queue_info_next[i][0].two_start || (count_next[i] >= FIFO_COUNT_W'(2)))}};
+        waiting_q[i] <= {queue_info_next[i][0].drop, queue_info_next[i][0].output_hit} &
+            {(OUTPUTS + 1) {(count_next[i] == FIFO_COUNT_W'(1)) && !hold_next[i] &&
+            queue_info_next[i][0].two_start}};
+      end
+    end
+
+    assign head_drop[i] = ready_q[i][OUTPUTS] || (waiting_q[i][OUTPUTS] && sender_plane_valid[i]);
 
     always_comb begin
       input_pop[i] = head_drop[i];
@@ -131,7 +213,7 @@ module apy_noc_plane #(
     flit_t               selected_flit;
 
     for (genvar i = 0; i < INPUTS; i++) begin : g_request
-      assign output_request[o][i] = head_eligible[i] && (head_route[i] == ROUTE_W'(o));
+      assign output_request[o][i] = ready_q[i][o] || (waiting_q[i][o] && sender_plane_valid[i]);
 
       // Input i moves a flit here this cycle. This is output_fire with input i selected, formed
       // from the grant and the credit test of input i, so that the pop need not wait for the

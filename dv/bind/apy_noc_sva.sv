@@ -21,7 +21,9 @@ module apy_noc_sva #(
     input apy_pkg::flit_t [INPUTS-1:0] head_flit,
     input logic [INPUTS-1:0][ROUTE_W-1:0] head_route,
     input logic [INPUTS-1:0] head_valid,
+    input logic [INPUTS-1:0][apy_pkg::NOC_IN_DEPTH-1:0][OUTPUTS+1:0] queue_info_q,
     input logic [INPUTS-1:0] head_eligible,
+    input logic [INPUTS-1:0] head_drop,
     input logic [INPUTS-1:0] input_pop,
     input logic [INPUTS-1:0] input_hold_q,
     input logic [OUTPUTS-1:0][INPUTS-1:0] output_request,
@@ -60,6 +62,26 @@ module apy_noc_sva #(
         sender_plane_flit[i].hdr.last && same_packet(
         $past(sender_plane_flit[i]), sender_plane_flit[i]
     ));
+
+    // The route decoded at entry follows the flit to the head of the FIFO
+    a_head_route_decoded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid[i] |-> queue_info_q[i][0] == {
+          is_two_flit(head_flit[i].hdr.ftype) && !head_flit[i].hdr.last,
+          head_route[i] == ROUTE_W'(OUTPUTS),
+          OUTPUTS'(1) << head_route[i]
+        });
+
+    // Requests and drops come from registers, and they must equal the head's state
+    for (genvar o = 0; o < OUTPUTS; o++) begin : g_request
+      a_request_registered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          output_request[o][i] == (head_eligible[i] && queue_info_q[i][0][o]));
+    end
+
+    a_drop_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_drop[i] == (head_eligible[i] && queue_info_q[i][0][OUTPUTS]));
 
     a_route_known :
     assert property (@(posedge clk) disable iff (!rst_n)
