@@ -130,7 +130,6 @@ module apy_dma_issue
   logic       [          CORES-1:0]                   land_spare;
   logic       [          CORES-1:0]                   store_next;
   logic       [          CORES-1:0]                   store_spare_q;
-  logic       [          CORES-1:0][      LAND_W-1:0] land_free;
   logic       [          CORES-1:0]                   take_q;
   logic       [          CORES-1:0]                   refund_q;
   logic       [    BURST_SLOTS-1:0][       CORES-1:0] slot_store_core_q;
@@ -473,7 +472,6 @@ module apy_dma_issue
         LAND_SUM_W'(refund_q[c]) - LAND_SUM_W'(take_q[c]);
     assign land_reserved = land_kept - LAND_SUM_W'(offer_info[c].len);
     assign land_next = reserve ? land_reserved : land_kept;
-    assign land_free[c] = land_q[c] - LAND_W'(take_q[c]);
 
     // Program beats must reach the sequencer in order, so one program burst
     // per core is in flight at a time.
@@ -503,7 +501,8 @@ module apy_dma_issue
       end
     end
 
-    assign issue_land_avail[c] = (land_free[c] != '0);
+    // Count less the pending take is not zero, tested without the subtraction
+    assign issue_land_avail[c] = take_q[c] ? (land_q[c] != LAND_W'(1)) : (land_q[c] != '0);
   end
 
 endmodule

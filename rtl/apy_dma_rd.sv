@@ -377,7 +377,8 @@ module apy_dma_rd
 
     // Local address of the next flit, a key line steps after its second beat. It is loaded
     // from the slot record a cycle after allocation, to keep the issue choice off these
-    // registers. No beat can leave the slot before, because allocation clears avail_q.
+    // registers. No beat can arrive or leave before, because the burst's AR has not gone
+    // out and the previous burst left nothing waiting.
     always_ff @(posedge clk) begin
       if (alloc_q[s]) begin
         dest_addr_q[s] <= issue_slot_info[s].local_addr;
@@ -392,10 +393,12 @@ module apy_dma_rd
         drained_q[s] <= '0;
         avail_q[s]   <= '0;
         error_q[s]   <= 1'b0;
-      end else if (issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s))) begin
+      end else if (alloc_q[s]) begin
+        // Cleared a cycle after allocation, like the address above. The previous burst left
+        // nothing waiting, and a skip of the new burst can already come in this cycle.
         arrived_q[s] <= '0;
         drained_q[s] <= '0;
-        avail_q[s]   <= '0;
+        avail_q[s]   <= (ar_skip && (ar_head == SLOT_W'(s))) ? issue_slot_info[s].len : '0;
         error_q[s]   <= 1'b0;
       end else begin
         if (arrive) begin

@@ -78,7 +78,9 @@ module apy_dma_sva
     input logic  [BURST_SLOTS-1:0]             rd_alloc,
     input logic  [BURST_SLOTS-1:0][BURST_LEN_W-1:0] rd_avail,
     input logic                                rd_pair,
-    input logic  [     SLOT_W-1:0]             rd_pair_slot
+    input logic  [     SLOT_W-1:0]             rd_pair_slot,
+    input logic                                rd_arrive,
+    input logic  [     SLOT_W-1:0]             rd_arrive_slot
 );
 
   localparam int unsigned IDS = 16;
@@ -237,12 +239,13 @@ module apy_dma_sva
     else $error("core %0d: landing credit returned for no flit", c);
   end
 
-  // A read slot's destination address is loaded in the cycle after allocation,
-  // so no beat of the slot may leave in that cycle
+  // A read slot's address and counters are set in the cycle after allocation,
+  // so no beat of the slot may arrive or leave in that cycle
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_read_slot
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))))
-    else $error("read slot %0d: beat ready before its destination was loaded", s);
+        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))) &&
+            !(rd_arrive && (rd_arrive_slot == SLOT_W'(s))))
+    else $error("read slot %0d: beat moved before the slot was set up", s);
   end
 
   // Network input credits
@@ -396,5 +399,7 @@ bind apy_dma apy_dma_sva #(
     .rd_avail          (u_rd.avail_q),
     .rd_pair           (u_rd.pair_q),
     .rd_pair_slot      (u_rd.pair_slot_q),
+    .rd_arrive         (u_rd.r_valid_s1),
+    .rd_arrive_slot    (u_rd.r_id_s1),
     .*
 );
