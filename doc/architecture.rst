@@ -231,9 +231,9 @@ queue when that burst's landing credits and program order allow it and
 otherwise from its seed queue, and a round-robin arbiter picks among the cores
 and the control port. The offers, and each core's credit count less its
 offered length, are formed before the choice, so the grant only selects among
-finished values. For the same reason a read slot's destination address is
-loaded from the slot record in the cycle after allocation, which is safe
-because no beat can reach the slot that early.
+finished values. For the same reason a read slot's destination address and
+beat counters are set from the slot record in the cycle after allocation,
+which is safe because no beat of the burst can arrive or leave that early.
 
 Read data never stalls the bus. A read burst is issued only when its
 destination has room reserved for every beat: a landing credit in the core's
