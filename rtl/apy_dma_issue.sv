@@ -131,6 +131,7 @@ module apy_dma_issue
   logic       [          CORES-1:0]                   store_next;
   logic       [          CORES-1:0]                   store_spare_q;
   logic       [          CORES-1:0]                   take_q;
+  logic       [          CORES-1:0]                   land_avail_q;
   logic       [          CORES-1:0]                   refund_q;
   logic       [    BURST_SLOTS-1:0][       CORES-1:0] slot_store_core_q;
 
@@ -459,6 +460,9 @@ module apy_dma_issue
     logic reserve;
     logic prog_issue;
     logic prog_free;
+    logic land_avail_next;
+    logic [LAND_W-1:0] kept_count;
+    logic [LAND_W-1:0] reserved_count;
     // The carry bits only matter if the count leaves its range, which the
     // bound checker watches on land_q.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -486,23 +490,33 @@ module apy_dma_issue
       end
     end
 
+    // Whether the next count less the next pending take is above zero, registered for the
+    // output's sources, whose arbitration it would otherwise lengthen. The tests are made
+    // on both counts, and the grant and the output's take only pick one.
+    assign kept_count = LAND_W'(land_kept);
+    assign reserved_count = LAND_W'(land_reserved);
+    assign land_avail_next = out_issue_land_take[c] ?
+        (reserve ? (reserved_count != LAND_W'(1)) : (kept_count != LAND_W'(1))) :
+        (reserve ? (reserved_count != '0) : (kept_count != '0));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        land_q[c]      <= LAND_W'(LANDING_CREDITS);
-        take_q[c]      <= 1'b0;
-        refund_q[c]    <= 1'b0;
-        prog_busy_q[c] <= 1'b0;
+        land_q[c]       <= LAND_W'(LANDING_CREDITS);
+        take_q[c]       <= 1'b0;
+        land_avail_q[c] <= 1'b1;
+        refund_q[c]     <= 1'b0;
+        prog_busy_q[c]  <= 1'b0;
       end else begin
-        land_q[c]   <= LAND_W'(land_next);
-        take_q[c]   <= out_issue_land_take[c];
-        refund_q[c] <= rd_issue_refund[c];
+        land_q[c]       <= LAND_W'(land_next);
+        take_q[c]       <= out_issue_land_take[c];
+        land_avail_q[c] <= land_avail_next;
+        refund_q[c]     <= rd_issue_refund[c];
         if (prog_issue) prog_busy_q[c] <= 1'b1;
         else if (prog_free) prog_busy_q[c] <= 1'b0;
       end
     end
 
-    // Count less the pending take is not zero, tested without the subtraction
-    assign issue_land_avail[c] = take_q[c] ? (land_q[c] != LAND_W'(1)) : (land_q[c] != '0);
+    assign issue_land_avail[c] = land_avail_q[c];
   end
 
 endmodule

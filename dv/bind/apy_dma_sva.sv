@@ -80,7 +80,9 @@ module apy_dma_sva
     input logic                                rd_pair,
     input logic  [     SLOT_W-1:0]             rd_pair_slot,
     input logic                                rd_arrive,
-    input logic  [     SLOT_W-1:0]             rd_arrive_slot
+    input logic  [     SLOT_W-1:0]             rd_arrive_slot,
+    input logic  [      CORES-1:0]             land_take,
+    input logic  [      CORES-1:0]             land_avail
 );
 
   localparam int unsigned IDS = 16;
@@ -233,6 +235,11 @@ module apy_dma_sva
 
     assert property (@(posedge clk) disable iff (!rst_n) land_count[c] <= LAND_W'(LANDING_CREDITS))
     else $error("core %0d: landing credit count %0d out of range", c, land_count[c]);
+
+    // The registered flag agrees with the count less the pending take
+    assert property (@(posedge clk) disable iff (!rst_n)
+        land_avail[c] == ((land_count[c] - LAND_W'(land_take[c])) != '0))
+    else $error("core %0d: landing credit flag disagrees with the count", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         core_dma_land_credit[c] |-> (in_flight_q != '0))
@@ -401,5 +408,7 @@ bind apy_dma apy_dma_sva #(
     .rd_pair_slot      (u_rd.pair_slot_q),
     .rd_arrive         (u_rd.r_valid_s1),
     .rd_arrive_slot    (u_rd.r_id_s1),
+    .land_take         (u_issue.take_q),
+    .land_avail        (u_issue.issue_land_avail),
     .*
 );
