@@ -234,6 +234,8 @@ offered length, are formed before the choice, so the grant only selects among
 finished values. For the same reason a read slot's destination address and
 beat counters are set from the slot record in the cycle after allocation,
 which is safe because no beat of the burst can arrive or leave that early.
+The flag that tells the notice and gather choices whether a core has a landing
+credit left is kept in a register, formed from the next count.
 
 Read data never stalls the bus. A read burst is issued only when its
 destination has room reserved for every beat: a landing credit in the core's
