@@ -224,6 +224,13 @@ rule a head flit waits for at most one packet of each other input, so at most
 2 * (inputs - 1) cycles in which its output holds at least two credits: 16 cycles on the
 request plane and 46 on the response plane at eight cores.
 
+The output arbiters start from flops. Each input decodes a flit's route as it
+enters and keeps the decoded routes in a shift register beside its FIFO, in
+queue order, and its request to each output is registered a cycle ahead from
+the next head, count and hold. The only signal that reaches an arbiter
+through logic is the sender's valid, which completes a two-flit packet whose
+second flit arrives in the same cycle.
+
 A target accepts a read only while it can place the response, and every
 initiator reserves room for a response before it sends the request. Those two
 rules keep the planes from deadlocking each other.
@@ -265,9 +272,11 @@ queue when that burst's landing credits and program order allow it and
 otherwise from its seed queue, and a round-robin arbiter picks among the cores
 and the control port. The offers, and each core's credit count less its
 offered length, are formed before the choice, so the grant only selects among
-finished values. For the same reason a read slot's destination address is
-loaded from the slot record in the cycle after allocation, which is safe
-because no beat can reach the slot that early.
+finished values. For the same reason a read slot's destination address and
+beat counters are set from the slot record in the cycle after allocation,
+which is safe because no beat of the burst can arrive or leave that early.
+The flag that tells the notice and gather choices whether a core has a landing
+credit left is kept in a register, formed from the next count.
 
 Read data never stalls the bus. A read burst is issued only when its
 destination has room reserved for every beat: a landing credit in the core's

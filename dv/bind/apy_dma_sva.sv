@@ -80,7 +80,11 @@ module apy_dma_sva
     input logic  [BURST_SLOTS-1:0]             rd_alloc,
     input logic  [BURST_SLOTS-1:0][BURST_LEN_W-1:0] rd_avail,
     input logic                                rd_pair,
-    input logic  [     SLOT_W-1:0]             rd_pair_slot
+    input logic  [     SLOT_W-1:0]             rd_pair_slot,
+    input logic                                rd_arrive,
+    input logic  [     SLOT_W-1:0]             rd_arrive_slot,
+    input logic  [      CORES-1:0]             land_take,
+    input logic  [      CORES-1:0]             land_avail
 );
 
   localparam int unsigned IDS = 16;
@@ -234,17 +238,23 @@ module apy_dma_sva
     assert property (@(posedge clk) disable iff (!rst_n) land_count[c] <= LAND_W'(LANDING_CREDITS))
     else $error("core %0d: landing credit count %0d out of range", c, land_count[c]);
 
+    // The registered flag agrees with the count less the pending take
+    assert property (@(posedge clk) disable iff (!rst_n)
+        land_avail[c] == ((land_count[c] - LAND_W'(land_take[c])) != '0))
+    else $error("core %0d: landing credit flag disagrees with the count", c);
+
     assert property (@(posedge clk) disable iff (!rst_n)
         core_dma_land_credit[c] |-> (in_flight_q != '0))
     else $error("core %0d: landing credit returned for no flit", c);
   end
 
-  // A read slot's destination address is loaded in the cycle after allocation,
-  // so no beat of the slot may leave in that cycle
+  // A read slot's address and counters are set in the cycle after allocation,
+  // so no beat of the slot may arrive or leave in that cycle
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_read_slot
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))))
-    else $error("read slot %0d: beat ready before its destination was loaded", s);
+        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))) &&
+            !(rd_arrive && (rd_arrive_slot == SLOT_W'(s))))
+    else $error("read slot %0d: beat moved before the slot was set up", s);
   end
 
   // Network input credits
@@ -413,5 +423,9 @@ bind apy_dma apy_dma_sva #(
     .rd_avail          (u_rd.avail_q),
     .rd_pair           (u_rd.pair_q),
     .rd_pair_slot      (u_rd.pair_slot_q),
+    .rd_arrive         (u_rd.r_valid_s1),
+    .rd_arrive_slot    (u_rd.r_id_s1),
+    .land_take         (u_issue.take_q),
+    .land_avail        (u_issue.issue_land_avail),
     .*
 );
