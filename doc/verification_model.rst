@@ -176,6 +176,21 @@ cannot outlast it. In the same way ``hold`` marks a ring whose fetched job
 the script has seen pending on a core, which keeps the ring from being
 ``IDLE`` until the scenario waits for its completion.
 
+Some tests stop a ring, or reset the block, so soon after ringing its doorbell
+that the block may or may not fetch a job first. Such jobs are submitted with
+``maybe=True``. Their host writes and completions go to the optional lists,
+and the ring's ``SQ_HEAD``, ``CQ_TAIL`` and interrupt bit are not compared
+until the ring is enabled again. ``wait_idle`` then waits for the stopped ring
+to read ``IDLE`` whatever it fetched, and the next submission starts from the
+pointers the register script reads back. For example, ``ctl_disable`` clears
+``ENABLE`` between 0 and 2,500 cycles after the doorbell, and both outcomes
+occur over its rounds.
+
+``hold_port`` lets the testbench's host memory hold bursts until a given number
+are outstanding and then freeze the port, and ``wait_frozen`` waits for that
+point when the script's own accesses start the bursts. ``stream_jobs`` builds a
+run of short jobs on one ring for the cores-busy tests.
+
 Checks of the model
 -------------------
 
