@@ -181,8 +181,7 @@ that the block may or may not fetch a job first. Such jobs are submitted with
 ``maybe=True``. Their host writes and completions go to the optional lists,
 and the ring's ``SQ_HEAD``, ``CQ_TAIL`` and interrupt bit are not compared
 until the ring is enabled again. ``wait_idle`` then waits for the stopped ring
-to read ``IDLE`` whatever it fetched, and the next submission starts from the
-pointers the register script reads back. For example, ``ctl_disable`` clears
+to read ``IDLE`` whatever it fetched. For example, ``ctl_disable`` clears
 ``ENABLE`` between 0 and 2,500 cycles after the doorbell, and both outcomes
 occur over its rounds.
 
