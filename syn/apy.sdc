@@ -30,8 +30,8 @@ set_max_fanout 24 [current_design]
 # Reset recovery
 # Until placement the synchronized reset is one unbuffered net that reaches
 # every flop, so its recovery check says nothing about the chip, and we time
-# data pins only. Once the reset net is buffered, read this file again with
-# APY_TIME_RESET set to 1 to time the asynchronous pins too.
+# data pins only. Once the reset net is buffered, the layout flow sets
+# APY_TIME_RESET to 1 and takes this exception back (syn/time_reset.tcl).
 if {![info exists ::env(APY_TIME_RESET)] || !$::env(APY_TIME_RESET)} {
   set_false_path -to [all_registers -async_pins]
 }

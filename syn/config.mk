@@ -1,29 +1,18 @@
-# Layout configuration for the ASAP7 flow
-#
-# The full design is too large to lay out whole, so a block is chosen by
-# DESIGN_NAME and, for the top, its size by CORES and LANES. Every block
-# shares this file and apy.sdc.
+# Layout configuration for the ASAP7 flow, shared by every block
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+include $(PROJECT_DIR)/syn/blocks.mk
 
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= apy_top
 export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
 
-CORES ?= 8
-LANES ?= 4
-
 # Sources and build options
 export VERILOG_FILES     = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^\s*\(#\|$$\)' $(PROJECT_DIR)/rtl/apy.f))
 export VERILOG_DEFINES   = -D APY_ASAP7_MACROS
-ifeq ($(DESIGN_NAME),apy_top)
-export VERILOG_TOP_PARAMS = CORES $(CORES) LANES $(LANES)
-endif
+export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(DESIGN_NAME))
 export SDC_FILE          = $(PROJECT_DIR)/syn/apy.sdc
-
-# The mover's landing FIFO holds 32 flits of 303 bits in flops, over the
-# default limit of 4,096 bits. Every larger array sits in a macro.
-export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Memory macros
 export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
@@ -46,3 +35,15 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
+
+# Timing repair
+# Hold is fixed with a small margin at the fast corner, where the port
+# budgets leave the least room.
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+
+# Hooks
+# The reset net is buffered by the end of placement, so its recovery and
+# removal checks are turned on before the clock tree is built.
+export PRE_CTS_TCL           = $(PROJECT_DIR)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/signoff.tcl
