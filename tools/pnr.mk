@@ -1,0 +1,165 @@
+# Layout of each block, equivalence of the routed netlists and gate-level runs,
+# outside CI. gatesyn builds each block's netlist, laypnr runs the stock
+# OpenROAD-flow-scripts on it, and eqcheck proves the routed netlist against
+# the RTL.
+
+include syn/blocks.mk
+
+PNR_DIR        ?= $(or $(BUILD),build)/pnr
+GATE_DIR       ?= $(or $(BUILD),build)/gate
+PNR_EXE        ?= $(shell command -v laypnr)
+PNR_CORES      ?= 3
+PNR_THREADS    ?= 3
+PNR_EQ_WALL    ?= 1800
+ASAP7_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+GATE_TEST      ?= job_n64
+GATE_CORES     ?= 1
+GATE_LANES     ?= 2
+
+PNR_LIB_DIR    = $(ASAP7_PLATFORM)/lib/NLDM
+PNR_SLOW_LIBS  = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   fakeram7_256x256.lib fakeregfile_128x64.lib)
+
+# Synthesis as the layout flow takes it: the layout flow's barred cells, every
+# register in its own polarity (for the equivalence proof), and the default
+# limit on arrays in flops
+PNR_SYNTH_FLAGS = $(addprefix --lib ,$(PNR_SLOW_LIBS)) \
+  --lef $(ASAP7_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+  --lef $(ASAP7_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  --sdc syn/apy.sdc --same-polarity --reset rst_n -D APY_ASAP7_MACROS \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --threads $(PNR_THREADS)
+
+# Parameters as -G words: $(call pnr_generics,CORES 8 LANES 4)
+pnr_generics = $(if $(1),-G $(word 1,$(1))=$(word 2,$(1)) $(call pnr_generics,$(wordlist 3,$(words $(1)),$(1))))
+
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-block pnr-table eqcheck eqcheck-block gate gate-synth gate-test gate-reset
+
+# Every block in turn; a block that fails does not stop the next
+pnr:
+	@test -f "$(PNR_LIB_DIR)/fakeram7_256x256.lib" \
+	  || { echo "no ASAP7 platform at '$(ASAP7_PLATFORM)' (set FLOW_HOME)"; exit 1; }
+	@failed=""; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-block PNR_BLOCK=$$block || failed="$$failed $$block"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table; table=$$?; \
+	test -z "$$failed" || { echo "failed:$$failed"; exit 1; }; \
+	exit $$table
+
+pnr-table:
+	python3 syn/pnr_table.py --build $(PNR_DIR) $(PNR_BLOCKS)
+
+# One block: netlist, layout, then the proof of the routed netlist
+pnr-block:
+	@test -n "$(PNR_BLOCK)" || { echo "set PNR_BLOCK"; exit 1; }
+	@rm -rf $(PNR_DIR)/$(PNR_BLOCK) && mkdir -p $(PNR_DIR)/$(PNR_BLOCK)
+	@echo "synth $(PNR_BLOCK) $(PNR_PARAMS_$(PNR_BLOCK))"
+	@echo "$(PNR_PARAMS_$(PNR_BLOCK))" > $(PNR_DIR)/$(PNR_BLOCK)/params.txt
+	@gatesyn --top $(PNR_BLOCK) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) $(PNR_SYNTH_FLAGS) \
+	  --stages $(PNR_DIR)/$(PNR_BLOCK)/stages --stat $(PNR_DIR)/$(PNR_BLOCK)/synth_stat.txt \
+	  -o $(PNR_DIR)/$(PNR_BLOCK)/netlist.v -f rtl/apy.f > $(PNR_DIR)/$(PNR_BLOCK)/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(PNR_BLOCK)/synth.log; exit 1; }
+	@grep -h "FLOW-040" $(PNR_DIR)/$(PNR_BLOCK)/synth.log
+	@echo "layout $(PNR_BLOCK)"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) DESIGN_NAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_BLOCK)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_BLOCK)/netlist.v) finish \
+	  > $(PNR_DIR)/$(PNR_BLOCK)/flow.log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(PNR_BLOCK)/flow_seconds.txt; \
+	test $$status -eq 0 || { tail -30 $(PNR_DIR)/$(PNR_BLOCK)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$(PNR_BLOCK)
+
+# Proof of every routed netlist that make pnr left
+eqcheck:
+	@failed=""; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$$block || failed="$$failed $$block"; \
+	done; \
+	test -z "$$failed" || { echo "not proved:$$failed"; exit 1; }
+
+# eqcheck refuses inputs in its working folder and paths through links, so
+# it runs in the real folder with copies of its inputs one level below.
+PNR_EQ = $(PNR_DIR)/$(PNR_BLOCK)/eq
+PNR_FINAL = $(PNR_DIR)/$(PNR_BLOCK)/results/asap7/$(PNR_BLOCK)/base/6_final.v
+
+eqcheck-block:
+	@test -n "$(PNR_BLOCK)" || { echo "set PNR_BLOCK"; exit 1; }
+	@test -s $(PNR_FINAL) || { echo "no routed netlist $(PNR_FINAL)"; exit 1; }
+	@rm -rf $(PNR_EQ) $(PNR_DIR)/$(PNR_BLOCK)/equivalence.txt && mkdir -p $(PNR_EQ)/in
+	@gatesyn ref --top $(PNR_BLOCK) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) -D APY_ASAP7_MACROS \
+	  $(addprefix --lib ,$(PNR_SLOW_LIBS)) --findings $(PNR_EQ)/in/ref.found -o $(PNR_EQ)/in/ref.v \
+	  -f rtl/apy.f > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
+	@cp $(PNR_FINAL) $(PNR_EQ)/in/routed.v
+	@cp -r $(PNR_DIR)/$(PNR_BLOCK)/stages $(PNR_EQ)/in/stages
+	@eq=$$(realpath $(PNR_EQ)); \
+	dont_care=""; \
+	grep -qwE "^(x|undriven|full_case|parallel_case)" $(PNR_EQ)/in/ref.found && dont_care="golden_x: dont_care"; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: $(PNR_BLOCK)"; \
+	  echo "verilog_design2_top: $(PNR_BLOCK)"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(PNR_SLOW_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "$${dont_care:-golden_x: free}"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [clk]"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "report_json: report.json"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $$eq/job.yaml; \
+	cd $$eq && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	echo "$$status" > ../equivalence.txt; \
+	tail -3 eqcheck.log; \
+	test $$status -eq 0 || { echo "$(PNR_BLOCK): eqcheck exit $$status"; exit 1; }
+
+# Gate level: the flat netlist of a small build, under the RTL's name through
+# the wrapper in dv/gate, with the kit's cell models and the macro models
+GATE_CELL_MODELS = $(filter-out %/dff.v,$(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*.v))
+GATE_SIM_FLAGS   = -nospecify
+
+gate: gate-test gate-reset
+
+gate-synth: $(GATE_DIR)/netlist.v
+
+$(GATE_DIR)/netlist.v: $(shell grep -v '^\s*\(#\|$$\)' rtl/apy.f) syn/apy.sdc
+	@mkdir -p $(GATE_DIR)
+	@echo "synth apy_top CORES $(GATE_CORES) LANES $(GATE_LANES)"
+	@gatesyn --top apy_top -G CORES=$(GATE_CORES) -G LANES=$(GATE_LANES) $(PNR_SYNTH_FLAGS) \
+	  --stat $(GATE_DIR)/synth_stat.txt -o $(GATE_DIR)/synth.v -f rtl/apy.f > $(GATE_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
+	@grep -h "FLOW-040" $(GATE_DIR)/synth.log
+	@sed 's/^module apy_top(/module apy_top_netlist(/' $(GATE_DIR)/synth.v > $@.tmp
+	@grep -q '^module apy_top_netlist(' $@.tmp || { echo "no module apy_top in the netlist"; exit 1; }
+	@mv $@.tmp $@
+
+$(GATE_DIR)/gate.f: $(GATE_DIR)/netlist.v
+	@{ echo "+define+APY_GATE_CORES=$(GATE_CORES)"; \
+	  echo "+define+APY_GATE_LANES=$(GATE_LANES)"; \
+	  grep '_pkg\.sv' rtl/apy.f; \
+	  for model in $(GATE_CELL_MODELS); do echo "-v $$model"; done; \
+	  echo "dv/models/fakeram7_256x256.sv"; \
+	  echo "dv/models/fakeregfile_128x64.sv"; \
+	  echo "$(GATE_DIR)/netlist.v"; \
+	  echo "dv/gate/apy_top.sv"; } > $@
+	@: > $(GATE_DIR)/no_bind.f
+
+# One top-level test from the reference model's vectors
+gate-test: vectors $(GATE_DIR)/gate.f
+	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(GATE_DIR)/top --sim "$(SIM_TEMPLATE)" \
+	  --simulators sim --tests $(GATE_TEST) --jobs 1 --rtl $(GATE_DIR)/gate.f --bind $(GATE_DIR)/no_bind.f \
+	  --extra="$(GATE_SIM_FLAGS)"
+
+# Reset from unknown state: every control output known in reset and after it
+gate-reset: $(GATE_DIR)/gate.f
+	@mkdir -p $(GATE_DIR)/reset
+	$(call sim_run,-f $(GATE_DIR)/gate.f dv/gate/tb_gate_reset.sv,tb_gate_reset,$(SEED),,$(GATE_SIM_FLAGS)) \
+	  > $(GATE_DIR)/reset/sim.log 2>&1 || { tail -20 $(GATE_DIR)/reset/sim.log; exit 1; }
+	@grep -q "^PASS" $(GATE_DIR)/reset/sim.log || { tail -20 $(GATE_DIR)/reset/sim.log; exit 1; }
+	@grep "^PASS" $(GATE_DIR)/reset/sim.log
