@@ -1,21 +1,32 @@
 # Blocks laid out one at a time, each at or under 40,000 cells
 #
-# A block that passes the limit at the default size is built at the smallest
-# shipped CORES or LANES. The cell counts are those of synthesis at these
-# parameters.
+# A block past the limit at the default size is built at the smallest shipped
+# CORES or LANES, or else as its own units. The DMA goes unit by unit at eight
+# cores. Each plane of the network is built at one core, the size that the
+# network takes at CORES = 1. A block's top module is its own name unless
+# PNR_TOP_<block> names another.
 
 PNR_BLOCKS = apy_host_regs apy_seq apy_spad apy_mover apy_keyport apy_lane \
-             apy_dispatch apy_keymem_bank apy_exec apy_twiddle apy_dma apy_noc
+             apy_dispatch apy_keymem_bank apy_exec apy_twiddle \
+             apy_dma_cmd apy_dma_issue apy_dma_rd apy_dma_wr apy_dma_out \
+             apy_noc_request apy_noc_response
 
 PNR_PARAMS_apy_host_regs   = CORES 8 LANES 4
-PNR_PARAMS_apy_seq         =
-PNR_PARAMS_apy_spad        =
-PNR_PARAMS_apy_mover       =
-PNR_PARAMS_apy_keyport     =
-PNR_PARAMS_apy_lane        =
 PNR_PARAMS_apy_dispatch    = CORES 8
-PNR_PARAMS_apy_keymem_bank =
 PNR_PARAMS_apy_exec        = LANES 2
 PNR_PARAMS_apy_twiddle     = LANES 2
-PNR_PARAMS_apy_dma         = CORES 1
-PNR_PARAMS_apy_noc         = CORES 1
+PNR_PARAMS_apy_dma_cmd     = CORES 8
+PNR_PARAMS_apy_dma_issue   = CORES 8
+PNR_PARAMS_apy_dma_rd      = CORES 8
+PNR_PARAMS_apy_dma_wr      = CORES 8
+PNR_PARAMS_apy_dma_out     = CORES 8
+
+PNR_TOP_apy_noc_request    = apy_noc_plane
+PNR_PARAMS_apy_noc_request = INPUTS 2 OUTPUTS 17 LOW_OUTPUTS 16 LOW_DEPTH 4 HIGH_DEPTH 32
+PNR_TOP_apy_noc_response   = apy_noc_plane
+PNR_PARAMS_apy_noc_response = INPUTS 17 OUTPUTS 2 LOW_OUTPUTS 1 LOW_DEPTH 8 HIGH_DEPTH 8
+
+# Floorplans of their own
+# The dispatcher has some 4,000 port bits, which need a wider die edge than
+# 40% utilization gives.
+PNR_UTILIZATION_apy_dispatch = 25

@@ -1,6 +1,6 @@
 # Layout configuration for the ASAP7 flow, shared by every block
 
-PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 include $(PROJECT_DIR)/syn/blocks.mk
 
@@ -11,7 +11,7 @@ export DESIGN_NICKNAME  ?= $(DESIGN_NAME)
 # Sources and build options
 export VERILOG_FILES     = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^\s*\(#\|$$\)' $(PROJECT_DIR)/rtl/apy.f))
 export VERILOG_DEFINES   = -D APY_ASAP7_MACROS
-export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(DESIGN_NAME))
+export VERILOG_TOP_PARAMS ?= $(PNR_PARAMS_$(DESIGN_NICKNAME))
 export SDC_FILE          = $(PROJECT_DIR)/syn/apy.sdc
 
 # Memory macros
@@ -29,12 +29,12 @@ export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
+# Floorplan, with the settings of blocks.mk where a block has its own
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(DESIGN_NICKNAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.55
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO ?= $(or $(PNR_HALO_$(DESIGN_NICKNAME)),2 2)
 
 # Timing repair
 # Hold is fixed with a small margin at the fast corner, where the port
@@ -46,4 +46,5 @@ export SETUP_SLACK_MARGIN ?= 0
 # The reset net is buffered by the end of placement, so its recovery and
 # removal checks are turned on before the clock tree is built.
 export PRE_CTS_TCL           = $(PROJECT_DIR)/syn/time_reset.tcl
+export POST_CTS_TCL          = $(PROJECT_DIR)/syn/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/signoff.tcl

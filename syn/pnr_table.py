@@ -7,7 +7,7 @@ import sys
 
 FIELDS = ["cells", "macros", "unrouted", "drc", "reset_pins", "reset_pins_timed",
           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
-COLUMNS = ["block", "parameters", "cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC",
+COLUMNS = ["block", "parameters", "synth cells", "cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC",
            "DRC", "unrouted", "proof", "minutes", "result"]
 
 
@@ -18,13 +18,13 @@ def read_signoff(path):
         if len(words) != 2:
             raise ValueError(f"{path}:{number}: cannot parse '{line}'")
         name, value = words
-        if name == "block":
+        if name in ("block", "parasitics"):
             values[name] = value
         elif name in FIELDS:
             values[name] = float(value)
         else:
             raise ValueError(f"{path}:{number}: unknown figure '{name}'")
-    missing = [name for name in FIELDS if name not in values]
+    missing = [name for name in FIELDS + ["block", "parasitics"] if name not in values]
     if missing:
         raise ValueError(f"{path}: no figure for {', '.join(missing)}")
     return values
@@ -35,17 +35,20 @@ def row_of(build, block):
     signoff = folder / "reports" / "asap7" / block / "base" / "signoff.txt"
     params = (folder / "params.txt").read_text().strip() if (folder / "params.txt").exists() else "?"
     if not signoff.exists():
-        return [block, params] + ["-"] * 10 + [f"no report {signoff}"], False
+        return [block, params] + ["-"] * 11 + [f"no report {signoff}"], False
     values = read_signoff(signoff)
     if values.get("block") != block:
         raise ValueError(f"{signoff}: report of block {values.get('block')}")
 
     proof_file = folder / "equivalence.txt"
     proof = proof_file.read_text().strip() if proof_file.exists() else ""
+    synth_cells = int((folder / "synth_cells.txt").read_text())
     seconds_file = folder / "flow_seconds.txt"
     minutes = f"{int(seconds_file.read_text()) / 60:.1f}" if seconds_file.exists() else "-"
 
     faults = []
+    if values["parasitics"] != "extracted":
+        faults.append(f"{values['parasitics']} parasitics")
     for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
         if values[name] < 0:
             faults.append(f"{name} negative")
@@ -55,12 +58,12 @@ def row_of(build, block):
         faults.append("unrouted nets")
     if values["reset_pins_timed"] != values["reset_pins"]:
         faults.append("reset pins untimed")
-    if values["cells"] > 40000:
+    if synth_cells > 40000:
         faults.append("over 40,000 cells")
     if proof != "0":
         faults.append("not proved" if proof else "no proof")
 
-    row = [block, params or "default", f"{values['cells']:.0f}", f"{values['macros']:.0f}",
+    row = [block, params or "default", str(synth_cells), f"{values['cells']:.0f}", f"{values['macros']:.0f}",
            *(f"{values[name]:.1f}" for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")),
            f"{values['drc']:.0f}", f"{values['unrouted']:.0f}",
            "equal" if proof == "0" else (f"exit {proof}" if proof else "-"),
@@ -82,7 +85,7 @@ def main():
             row, good = row_of(build, block)
         except (OSError, ValueError) as error:
             print(error, file=sys.stderr)
-            row, good = [block] + ["?"] * 11 + ["unreadable report"], False
+            row, good = [block] + ["?"] * 12 + ["unreadable report"], False
         rows.append(row)
         passed = passed and good
 

@@ -2,7 +2,12 @@
 
 set block [ord::get_db_block]
 set out [open $::env(REPORTS_DIR)/signoff.txt w]
-puts $out "block $::env(DESIGN_NAME)"
+puts $out "block $::env(DESIGN_NICKNAME)"
+if {[info exists ::env(APY_PARASITICS)]} {
+  puts $out "parasitics $::env(APY_PARASITICS)"
+} else {
+  puts $out "parasitics extracted"
+}
 
 # Cells, without fill, taps and macros
 set cells 0
@@ -38,14 +43,25 @@ close $report
 puts $out "drc $drc"
 
 # Reset pins that carry a recovery or removal check
-set reset_pins [all_registers -async_pins]
+# Set and clear pins that a tie cell holds off have nothing to time.
+set reset_pins 0
 set timed 0
-foreach pin $reset_pins {
+foreach pin [all_registers -async_pins] {
+  set tied 0
+  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+    if {[string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]} {
+      set tied 1
+    }
+  }
+  if {$tied} {
+    continue
+  }
+  incr reset_pins
   if {abs([get_property $pin slack_max]) < 1e20} {
     incr timed
   }
 }
-puts $out "reset_pins [llength $reset_pins]"
+puts $out "reset_pins $reset_pins"
 puts $out "reset_pins_timed $timed"
 
 # Worst slack by corner, in ps
