@@ -35,6 +35,9 @@ PNR_SYNTH_FLAGS = $(addprefix --lib ,$(PNR_SLOW_LIBS)) \
 # Parameters as -G words: $(call pnr_generics,CORES 8 LANES 4)
 pnr_generics = $(if $(1),-G $(word 1,$(1))=$(word 2,$(1)) $(call pnr_generics,$(wordlist 3,$(words $(1)),$(1))))
 
+# A block's top module
+PNR_TOP = $(or $(PNR_TOP_$(PNR_BLOCK)),$(PNR_BLOCK))
+
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
@@ -59,20 +62,30 @@ pnr-table:
 pnr-block:
 	@test -n "$(PNR_BLOCK)" || { echo "set PNR_BLOCK"; exit 1; }
 	@rm -rf $(PNR_DIR)/$(PNR_BLOCK) && mkdir -p $(PNR_DIR)/$(PNR_BLOCK)
-	@echo "synth $(PNR_BLOCK) $(PNR_PARAMS_$(PNR_BLOCK))"
+	@echo "synth $(PNR_BLOCK) ($(PNR_TOP)) $(PNR_PARAMS_$(PNR_BLOCK))"
 	@echo "$(PNR_PARAMS_$(PNR_BLOCK))" > $(PNR_DIR)/$(PNR_BLOCK)/params.txt
-	@gatesyn --top $(PNR_BLOCK) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) $(PNR_SYNTH_FLAGS) \
+	@gatesyn --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) $(PNR_SYNTH_FLAGS) \
 	  --stages $(PNR_DIR)/$(PNR_BLOCK)/stages --stat $(PNR_DIR)/$(PNR_BLOCK)/synth_stat.txt \
 	  -o $(PNR_DIR)/$(PNR_BLOCK)/netlist.v -f rtl/apy.f > $(PNR_DIR)/$(PNR_BLOCK)/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(PNR_BLOCK)/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(PNR_DIR)/$(PNR_BLOCK)/synth.log
+	@awk '$$NF == "cells" { print $$1; exit }' $(PNR_DIR)/$(PNR_BLOCK)/synth_stat.txt \
+	  > $(PNR_DIR)/$(PNR_BLOCK)/synth_cells.txt
 	@echo "layout $(PNR_BLOCK)"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) DESIGN_NAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_BLOCK)) \
+	$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_BLOCK)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_BLOCK)/netlist.v) finish \
 	  > $(PNR_DIR)/$(PNR_BLOCK)/flow.log 2>&1; status=$$?; \
 	echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(PNR_BLOCK)/flow_seconds.txt; \
-	test $$status -eq 0 || { tail -30 $(PNR_DIR)/$(PNR_BLOCK)/flow.log; exit 1; }
+	test $$status -eq 0 && exit 0; \
+	tail -30 $(PNR_DIR)/$(PNR_BLOCK)/flow.log; \
+	test -f $(PNR_RESULTS)/6_1_fill.odb || exit 1; \
+	echo "$(PNR_BLOCK): routed, final report failed; figures on estimated parasitics"; \
+	$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_BLOCK)) \
+	  RUN_SCRIPT=$(CURDIR)/syn/report_routed.tcl RUN_LOG_NAME_STEM=6_report_routed run \
+	  > $(PNR_DIR)/$(PNR_BLOCK)/report_routed.log 2>&1; \
+	$(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$(PNR_BLOCK); \
+	exit 1
 	@$(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$(PNR_BLOCK)
 
 # Proof of every routed netlist that make pnr left
@@ -86,13 +99,14 @@ eqcheck:
 # eqcheck refuses inputs in its working folder and paths through links, so
 # it runs in the real folder with copies of its inputs one level below.
 PNR_EQ = $(PNR_DIR)/$(PNR_BLOCK)/eq
-PNR_FINAL = $(PNR_DIR)/$(PNR_BLOCK)/results/asap7/$(PNR_BLOCK)/base/6_final.v
+PNR_RESULTS = $(PNR_DIR)/$(PNR_BLOCK)/results/asap7/$(PNR_BLOCK)/base
+PNR_FINAL = $(PNR_RESULTS)/6_final.v
 
 eqcheck-block:
 	@test -n "$(PNR_BLOCK)" || { echo "set PNR_BLOCK"; exit 1; }
 	@test -s $(PNR_FINAL) || { echo "no routed netlist $(PNR_FINAL)"; exit 1; }
 	@rm -rf $(PNR_EQ) $(PNR_DIR)/$(PNR_BLOCK)/equivalence.txt && mkdir -p $(PNR_EQ)/in
-	@gatesyn ref --top $(PNR_BLOCK) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) -D APY_ASAP7_MACROS \
+	@gatesyn ref --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) -D APY_ASAP7_MACROS \
 	  $(addprefix --lib ,$(PNR_SLOW_LIBS)) --findings $(PNR_EQ)/in/ref.found -o $(PNR_EQ)/in/ref.v \
 	  -f rtl/apy.f > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
 	@cp $(PNR_FINAL) $(PNR_EQ)/in/routed.v
@@ -103,8 +117,8 @@ eqcheck-block:
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: $(PNR_BLOCK)"; \
-	  echo "verilog_design2_top: $(PNR_BLOCK)"; \
+	  echo "verilog_design1_top: $(PNR_TOP)"; \
+	  echo "verilog_design2_top: $(PNR_TOP)"; \
 	  echo "liberty_files: [$$(printf "'%s', " $(PNR_SLOW_LIBS) | sed 's/, $$//')]"; \
 	  echo "mode: replace"; \
 	  echo "$${dont_care:-golden_x: free}"; \
