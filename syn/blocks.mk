@@ -27,6 +27,8 @@ PNR_TOP_apy_noc_response   = apy_noc_plane
 PNR_PARAMS_apy_noc_response = INPUTS 17 OUTPUTS 2 LOW_OUTPUTS 1 LOW_DEPTH 8 HIGH_DEPTH 8
 
 # Floorplans of their own
-# The dispatcher has some 4,000 port bits, which need a wider die edge than
-# 40% utilization gives.
-PNR_UTILIZATION_apy_dispatch = 25
+# These blocks have more port bits than a die at 40% utilization has pin
+# places along its edge (about one every 0.1 um), so their dies are larger.
+PNR_UTILIZATION_apy_dispatch    = 25
+PNR_UTILIZATION_apy_dma_cmd     = 30
+PNR_UTILIZATION_apy_noc_request = 18

@@ -8,7 +8,7 @@ import sys
 FIELDS = ["cells", "macros", "unrouted", "drc", "reset_pins", "reset_pins_timed",
           "setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 COLUMNS = ["block", "parameters", "synth cells", "cells", "macros", "setup WC", "hold WC", "setup BC", "hold BC",
-           "DRC", "unrouted", "proof", "minutes", "result"]
+           "DRC", "unrouted", "proof", "layout min", "result"]
 
 
 def read_signoff(path):
