@@ -41,7 +41,7 @@ PNR_TOP = $(or $(PNR_TOP_$(PNR_BLOCK)),$(PNR_BLOCK))
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-block pnr-table eqcheck eqcheck-block gate gate-synth gate-test gate-reset
+.PHONY: pnr pnr-block pnr-table equiv equiv-block gate gate-synth gate-test gate-reset
 
 # Every block in turn; a block that fails does not stop the next
 pnr:
@@ -64,7 +64,7 @@ pnr-block:
 	@rm -rf $(PNR_DIR)/$(PNR_BLOCK) && mkdir -p $(PNR_DIR)/$(PNR_BLOCK)
 	@echo "synth $(PNR_BLOCK) ($(PNR_TOP)) $(PNR_PARAMS_$(PNR_BLOCK))"
 	@echo "$(PNR_PARAMS_$(PNR_BLOCK))" > $(PNR_DIR)/$(PNR_BLOCK)/params.txt
-	@gatesyn --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) $(PNR_SYNTH_FLAGS) \
+	@$(SYNTH) --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) $(PNR_SYNTH_FLAGS) \
 	  --stages $(PNR_DIR)/$(PNR_BLOCK)/stages --stat $(PNR_DIR)/$(PNR_BLOCK)/synth_stat.txt \
 	  -o $(PNR_DIR)/$(PNR_BLOCK)/netlist.v -f rtl/apy.f > $(PNR_DIR)/$(PNR_BLOCK)/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(PNR_BLOCK)/synth.log; exit 1; }
@@ -84,15 +84,15 @@ pnr-block:
 	$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_BLOCK) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_BLOCK)) \
 	  RUN_SCRIPT=$(CURDIR)/syn/report_routed.tcl RUN_LOG_NAME_STEM=6_report_routed run \
 	  > $(PNR_DIR)/$(PNR_BLOCK)/report_routed.log 2>&1; \
-	$(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$(PNR_BLOCK); \
+	$(MAKE) --no-print-directory equiv-block PNR_BLOCK=$(PNR_BLOCK); \
 	exit 1
-	@$(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$(PNR_BLOCK)
+	@$(MAKE) --no-print-directory equiv-block PNR_BLOCK=$(PNR_BLOCK)
 
 # Proof of every routed netlist that make pnr left
-eqcheck:
+equiv:
 	@failed=""; \
 	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory eqcheck-block PNR_BLOCK=$$block || failed="$$failed $$block"; \
+	  $(MAKE) --no-print-directory equiv-block PNR_BLOCK=$$block || failed="$$failed $$block"; \
 	done; \
 	test -z "$$failed" || { echo "not proved:$$failed"; exit 1; }
 
@@ -102,11 +102,11 @@ PNR_EQ = $(PNR_DIR)/$(PNR_BLOCK)/eq
 PNR_RESULTS = $(PNR_DIR)/$(PNR_BLOCK)/results/asap7/$(PNR_BLOCK)/base
 PNR_FINAL = $(PNR_RESULTS)/6_final.v
 
-eqcheck-block:
+equiv-block:
 	@test -n "$(PNR_BLOCK)" || { echo "set PNR_BLOCK"; exit 1; }
 	@test -s $(PNR_FINAL) || { echo "no routed netlist $(PNR_FINAL)"; exit 1; }
 	@rm -rf $(PNR_EQ) $(PNR_DIR)/$(PNR_BLOCK)/equivalence.txt && mkdir -p $(PNR_EQ)/in
-	@gatesyn ref --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) -D APY_ASAP7_MACROS \
+	@$(SYNTH) ref --top $(PNR_TOP) $(call pnr_generics,$(PNR_PARAMS_$(PNR_BLOCK))) -D APY_ASAP7_MACROS \
 	  $(addprefix --lib ,$(PNR_SLOW_LIBS)) --findings $(PNR_EQ)/in/ref.found -o $(PNR_EQ)/in/ref.v \
 	  -f rtl/apy.f > $(PNR_EQ)/ref.log 2>&1 || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
 	@cp $(PNR_FINAL) $(PNR_EQ)/in/routed.v
@@ -128,7 +128,7 @@ eqcheck-block:
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "report_json: report.json"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $$eq/job.yaml; \
-	cd $$eq && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	cd $$eq && $(EQUIV) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 	echo "$$status" > ../equivalence.txt; \
 	tail -3 eqcheck.log; \
 	test $$status -eq 0 || { echo "$(PNR_BLOCK): eqcheck exit $$status"; exit 1; }
@@ -145,7 +145,7 @@ gate-synth: $(GATE_DIR)/netlist.v
 $(GATE_DIR)/netlist.v: $(shell grep -v '^\s*\(#\|$$\)' rtl/apy.f) syn/apy.sdc
 	@mkdir -p $(GATE_DIR)
 	@echo "synth apy_top CORES $(GATE_CORES) LANES $(GATE_LANES)"
-	@gatesyn --top apy_top -G CORES=$(GATE_CORES) -G LANES=$(GATE_LANES) $(PNR_SYNTH_FLAGS) \
+	@$(SYNTH) --top apy_top -G CORES=$(GATE_CORES) -G LANES=$(GATE_LANES) $(PNR_SYNTH_FLAGS) \
 	  --stat $(GATE_DIR)/synth_stat.txt -o $(GATE_DIR)/synth.v -f rtl/apy.f > $(GATE_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(GATE_DIR)/synth.log
