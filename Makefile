@@ -24,7 +24,7 @@ RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,mu
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-.PHONY: all lint test elab model mutants pnr eqcheck gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
+.PHONY: all lint test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
 
 all: lint test elab
 

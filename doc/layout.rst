@@ -15,7 +15,7 @@ tree, routing and the final report, and proves each routed netlist equal to
 its RTL. It then prints one table of all blocks and fails if any block fails.
 A block passes when every net is routed, the router leaves no DRC violation,
 setup and hold slack are non-negative at both corners on extracted
-parasitics, every reset pin is timed, and the proof passes. ``make eqcheck``
+parasitics, every reset pin is timed, and the proof passes. ``make equiv``
 runs the proofs again on what the last layout left. The tools behind these
 targets are described in ``tools/README.rst``.
 
