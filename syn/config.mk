@@ -34,7 +34,7 @@ export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(DESIGN_NICKNAME)),40)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.55
-export MACRO_PLACE_HALO ?= $(or $(PNR_HALO_$(DESIGN_NICKNAME)),2 2)
+export MACRO_PLACE_HALO  = 2 2
 
 # Timing repair
 # Hold is fixed with a small margin at the fast corner, where the port

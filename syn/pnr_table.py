@@ -22,6 +22,8 @@ def read_signoff(path):
             values[name] = value
         elif name in FIELDS:
             values[name] = float(value)
+            if name.startswith(("setup", "hold")) and abs(values[name]) >= 1e20:
+                raise ValueError(f"{path}:{number}: no timed path for {name}")
         else:
             raise ValueError(f"{path}:{number}: unknown figure '{name}'")
     missing = [name for name in FIELDS + ["block", "parasitics"] if name not in values]
