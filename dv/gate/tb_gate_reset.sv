@@ -5,8 +5,8 @@ module tb_gate_reset;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned WATCH_CYCLES = 64;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'bx;
+  logic         clk = 1'b0;
+  logic         rst_n = 1'bx;
 
   // Register port
   logic [ 11:0] s_axil_awaddr = '0;
