@@ -407,15 +407,16 @@ and two on their size.
 The four blocks with router violations are those that hold the 128 x 64
 register-file macro (``fakeregfile_128x64``): the scratchpad, the mover, and
 the DMA's read and write paths. The key bank, whose macros are the 256 x 256
-RAM, routes clean. The register file's abstract has all 210 signal pins on
-M4 at its left edge, 0.024 um wide, and its own M4 supply rails start
-0.024 um further in. Of those pins, 52 lie in line with a rail, so the end of
-any wire that reaches them falls within the rail's end-of-line keep-out. The
-violations sit at these pins (end-of-line, spacing and shorts against VDD and
-VSS on M4, and spacing on M5 where the pins crowd the channel). Neither a
-wider halo (10 um), nor a lower utilization (15 to 25%), nor vias inside the
-pins cleared them. Extraction stops at the shorts, so the slacks of these
-four blocks are on parasitics from the global route.
+RAM, routes clean. In the mover every one of the 453 violations lies within
+1 um of a macro's pin edge. The register file's abstract has all 210 signal
+pins on M4 along that one edge, some only 0.048 um apart, and its own M4
+supply rails start 0.024 um inside the pins. Of those pins, 52 lie in line
+with a rail, and they collect 2.4 times as many violations per pin as the
+others (end-of-line, spacing and shorts against VDD and VSS on M4, and
+spacing on M5 where the pins crowd the channel). Neither a wider halo
+(10 um), nor a lower utilization (15 to 25%), nor vias inside the pins
+cleared them. Extraction stops at the shorts, so the slacks of these four
+blocks are on parasitics from the global route.
 
 Layout adds many cells to each block. Most of them are hold buffers on input
 paths, because the inputs' minimum delay of 20 ps is measured against the
