@@ -413,9 +413,10 @@ pins on M4 along that one edge, some only 0.048 um apart, and its own M4
 supply rails start 0.024 um inside the pins. Of those pins, 52 lie in line
 with a rail, and they collect 2.4 times as many violations per pin as the
 others (end-of-line, spacing and shorts against VDD and VSS on M4, and
-spacing on M5 where the pins crowd the channel). Neither a wider halo
-(10 um), nor a lower utilization (15 to 25%), nor vias inside the pins
-cleared them. Extraction stops at the shorts, so the slacks of these four
+spacing on M5 where the pins crowd the channel). A wider halo (5 and
+10 um), a lower utilization (15 to 25%), vias inside the pins and wires off
+the tracks were each tried on one or two of these blocks, and none cleared
+them. Extraction stops at the shorts, so the slacks of these four
 blocks are on parasitics from the global route.
 
 Layout adds many cells to each block. Most of them are hold buffers on input
