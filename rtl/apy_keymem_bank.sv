@@ -88,6 +88,10 @@ module apy_keymem_bank #(
   logic      [                       15:0]            low_addr_q;
   logic      [                  CTX_W-1:0]            low_ctx_q;
   logic      [                 BEAT_W-1:0]            low_data_q;
+  logic      [                INDEX_W-1:0]            low_index;
+  logic      [                  CTX_W-1:0]            low_line_tag;
+  logic                                               low_line_ok;
+  logic                                               low_match;
 
   // Sweeps
   logic                                               reset_sweep_q;
@@ -100,10 +104,10 @@ module apy_keymem_bank #(
   logic                                               sweep_start;
   logic      [                INDEX_W-1:0]            sweep_next_line;
   logic      [                  CTX_W-1:0]            next_line_tag;
-  logic      [                  CTX_W-1:0]            first_line_tag;
   logic      [                  CTX_W-1:0]            sweep_tag;
-  logic      [                  CTX_W-1:0]            sweep_stored_next;
+  logic                                               sweep_moved_q;
   logic      [                  CTX_W-1:0]            sweep_stored_q;
+  logic      [                  CTX_W-1:0]            sweep_next_stored_q;
 
   // Mask stage
   logic                                               valid_s1;
@@ -214,9 +218,17 @@ module apy_keymem_bank #(
       tag_write_q, tag_index_q, tag_value_q, head_index, tags_q[head_index]
   );
   assign read_hit = (head_flit.hdr.ctx != '0) && (access_tag == head_flit.hdr.ctx);
-  assign write_ok = (head_flit.hdr.ctx != '0) &&
-      ((access_tag == '0) || (access_tag == head_flit.hdr.ctx)) &&
-      low_valid_q && (low_addr_q == head_flit.hdr.addr) && (low_ctx_q == head_flit.hdr.ctx);
+
+  // A write is checked against the line of its low flit, which is held in registers, and then
+  // only has to match the high flit's address and context. This keeps the tag array read off
+  // the macro enable. When both flits match, the two lines and contexts are the same.
+  assign low_index = low_addr_q[BANK_BITS+:INDEX_W];
+  assign low_line_tag = current_tag(
+      tag_write_q, tag_index_q, tag_value_q, low_index, tags_q[low_index]
+  );
+  assign low_line_ok = (low_ctx_q != '0) && ((low_line_tag == '0) || (low_line_tag == low_ctx_q));
+  assign low_match = (low_addr_q == head_flit.hdr.addr) && (low_ctx_q == head_flit.hdr.ctx);
+  assign write_ok = low_valid_q && low_line_ok && low_match;
 
   // Macro access
   assign ram_enable = sweep_grant || (access_take && (head_read || write_ok));
@@ -320,34 +332,33 @@ module apy_keymem_bank #(
   end
 
   // Tag of the line under the sweep. A read of the whole tag array comes too late for the
-  // arbitration, so a register follows the stored tag of that line, loading the next line's
-  // a cycle ahead, and the pending tag write is applied as for an access. The step decision
-  // comes late, so it picks among finished candidates.
+  // arbitration, so two registers follow the stored tags of that line and the next, and the
+  // pending tag write is applied as for an access. Both load in every cycle from registered
+  // indexes, and the late step decision only loads sweep_moved_q, which picks between them in
+  // the next cycle. Otherwise synthesis folds the step into the index of the tag array read.
+  // An idle bank rests on line 0 and follows its tag, so a sweep start needs no read of its own.
   assign sweep_start = key_bank_release_start && !reset_sweep_q && !release_sweep_q;
   assign sweep_next_line = sweep_index_q + 1'b1;
   assign sweep_tag = current_tag(
-      tag_write_q, tag_index_q, tag_value_q, sweep_index_q, sweep_stored_q
+      tag_write_q,
+      tag_index_q,
+      tag_value_q,
+      sweep_index_q,
+      sweep_moved_q ? sweep_next_stored_q : sweep_stored_q
   );
   assign next_line_tag = current_tag(
       tag_write_q, tag_index_q, tag_value_q, sweep_next_line, tags_q[sweep_next_line]
   );
-  assign first_line_tag = current_tag(tag_write_q, tag_index_q, tag_value_q, '0, tags_q[0]);
-
-  always_comb begin
-    if (sweep_step) begin
-      sweep_stored_next = next_line_tag;
-    end else if (sweep_start) begin
-      sweep_stored_next = first_line_tag;
-    end else begin
-      sweep_stored_next = sweep_tag;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_stored_q <= '0;
+      sweep_moved_q       <= 1'b0;
+      sweep_stored_q      <= '0;
+      sweep_next_stored_q <= '0;
     end else begin
-      sweep_stored_q <= sweep_stored_next;
+      sweep_moved_q       <= sweep_step;
+      sweep_stored_q      <= sweep_tag;
+      sweep_next_stored_q <= next_line_tag;
     end
   end
 

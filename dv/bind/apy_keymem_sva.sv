@@ -26,6 +26,11 @@ module apy_keymem_sva #(
     input logic                                                            sweep_grant,
     input logic                                                            reset_sweep_q,
     input logic                                                            release_sweep_q,
+    input logic           [                                           7:0] sweep_index_q,
+    input logic                                                            sweep_moved_q,
+    input logic           [                            apy_pkg::CTX_W-1:0] sweep_stored_q,
+    input logic           [                            apy_pkg::CTX_W-1:0] sweep_next_stored_q,
+    input logic           [   apy_pkg::KEY_LINES_PER_BANK-1:0][apy_pkg::CTX_W-1:0] tags_q,
     input logic           [                            apy_pkg::CTX_W-1:0] key_bank_release_ctx,
     input logic                                                            valid_s1,
     input logic                                                            keep_s1,
@@ -129,6 +134,15 @@ module apy_keymem_sva #(
 
   a_release_sweep_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(release_cycles_q) <= 2 * LINES);
+
+  // Sweep tag register, which a sweep start reads for line 0
+  a_sweep_idle_on_line_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reset_sweep_q && !release_sweep_q |-> (sweep_index_q == '0));
+
+  a_sweep_tag_follows_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sweep_moved_q ? sweep_next_stored_q : sweep_stored_q) == tags_q[sweep_index_q]);
 
   // The bank compares tags with the port's context in every sweep cycle, so the key memory
   // must hold it for the whole sweep
