@@ -300,19 +300,26 @@ module apy_dispatch
 
   logic [SOURCES-1:0] source_request;
   logic [SOURCES-1:0] source_grant;
+  // The record takes its core number from the one-hot grant
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SOURCE_W-1:0] source_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic source_ready;
   logic cq_push_valid;
+  // The pushed record as one value, read by the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
   compl_entry_t cq_push_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  compl_entry_t retire_entry;
+  compl_entry_t end_entry;
   logic stage_valid_q;
-  compl_entry_t stage_entry_q;
+  logic stage_retire_q;
+  compl_entry_t stage_retire_entry_q;
+  compl_entry_t stage_end_entry_q;
+  compl_entry_t stage_entry;
   // The register's push always finds room, because the register counts as an entry
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // The abort clear below reads each core's job_id directly, not the chosen end's
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_end_t end_record;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(COMPL_DEPTH+1)-1:0] cq_count;
 
@@ -333,39 +340,50 @@ module apy_dispatch
       .grant_index(source_index)
   );
 
-  if (CORES > 1) begin : g_end_several
-    assign end_record = core_disp_end[CORE_W'(source_index)];
-  end else begin : g_end_single
-    assign end_record = core_disp_end[0];
+  // Records of the two kinds of source
+  always_comb begin
+    retire_entry = '0;
+    retire_entry.ring = head.job.ring;
+    retire_entry.job_tag = head.job.job_tag;
+    retire_entry.status = head.desc_error ? STATUS_DESC_ERROR : STATUS_ABORTED;
   end
 
   always_comb begin
-    cq_push_entry = '0;
-    if (source_grant[SOURCE_BUFFER]) begin
-      cq_push_entry.ring = head.job.ring;
-      cq_push_entry.job_tag = head.job.job_tag;
-      cq_push_entry.status = head.desc_error ? STATUS_DESC_ERROR : STATUS_ABORTED;
-    end else begin
-      cq_push_entry.ring = end_record.ring;
-      cq_push_entry.job_tag = end_record.job_tag;
-      cq_push_entry.status = end_record.status;
-      cq_push_entry.instr_index = end_record.instr_index;
-      cq_push_entry.core = 8'(source_index);
-      cq_push_entry.fault_count = end_record.fault_count;
-      cq_push_entry.fault_line_valid = end_record.fault_line_valid;
-      cq_push_entry.fault_line = end_record.fault_line;
-      cq_push_entry.cycles = end_record.cycles;
+    end_entry = '0;
+    for (int unsigned core = 0; core < CORES; core++) begin
+      if (source_grant[core]) begin
+        end_entry.ring = end_entry.ring | core_disp_end[core].ring;
+        end_entry.job_tag = end_entry.job_tag | core_disp_end[core].job_tag;
+        end_entry.status = end_entry.status | core_disp_end[core].status;
+        end_entry.instr_index = end_entry.instr_index | core_disp_end[core].instr_index;
+        end_entry.core = end_entry.core | 8'(core);
+        end_entry.fault_count = end_entry.fault_count | core_disp_end[core].fault_count;
+        end_entry.fault_line_valid = end_entry.fault_line_valid |
+            core_disp_end[core].fault_line_valid;
+        end_entry.fault_line = end_entry.fault_line | core_disp_end[core].fault_line;
+        end_entry.cycles = end_entry.cycles | core_disp_end[core].cycles;
+      end
     end
   end
 
+  assign cq_push_entry = source_grant[SOURCE_BUFFER] ? retire_entry : end_entry;
+
+  // Both records are staged and the choice between them follows the register, which keeps
+  // the heavily loaded grant of the buffer off the wide record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_valid_q <= 1'b0;
     else stage_valid_q <= cq_push_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (cq_push_valid) stage_entry_q <= cq_push_entry;
+    if (cq_push_valid) begin
+      stage_retire_q <= source_grant[SOURCE_BUFFER];
+      stage_retire_entry_q <= retire_entry;
+      stage_end_entry_q <= end_entry;
+    end
   end
+
+  assign stage_entry = stage_retire_q ? stage_retire_entry_q : stage_end_entry_q;
 
   apy_fifo #(
       .WIDTH($bits(compl_entry_t)),
@@ -375,7 +393,7 @@ module apy_dispatch
       .rst_n     (rst_n),
       .push_valid(stage_valid_q),
       .push_ready(queue_push_ready),
-      .push_data (stage_entry_q),
+      .push_data (stage_entry),
       .pop_valid (cq_ring_valid),
       .pop_ready (ring_cq_pop),
       .pop_data  (cq_ring_entry),

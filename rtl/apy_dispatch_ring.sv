@@ -96,6 +96,8 @@ module apy_dispatch_ring
     logic                    room;
     logic                    pending;
     logic                    abort_done;
+    logic      [COUNT_W-1:0] fetch_up;
+    logic      [COUNT_W-1:0] fetch_down;
 
     assign cfg = regs_disp_ring_cfg[ring];
     assign ring_active[ring] = enabled_q[ring] && !aborting_q[ring] && !error_q[ring];
@@ -108,6 +110,18 @@ module apy_dispatch_ring
     assign pending = cfg.sq_tail != fetch_q[ring];
     assign fetch_ok_d[ring] = ring_active[ring] && pending && room;
     assign abort_done = aborting_q[ring] && ring_idle[ring];
+
+    // F + 1 and F - 1 are built bit by bit from the register alone. Written as adders, they
+    // were merged by synthesis into one adder behind the late choice.
+    for (genvar b = 0; b < COUNT_W; b++) begin : g_bit
+      if (b == 0) begin : g_low
+        assign fetch_up[b]   = !fetch_q[ring][b];
+        assign fetch_down[b] = !fetch_q[ring][b];
+      end else begin : g_high
+        assign fetch_up[b]   = fetch_q[ring][b] ^ (&fetch_q[ring][b-1:0]);
+        assign fetch_down[b] = fetch_q[ring][b] ^ !(|fetch_q[ring][b-1:0]);
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -140,7 +154,7 @@ module apy_dispatch_ring
         end else begin
           if (head_advance[ring]) sq_head_q[ring] <= sq_head_q[ring] + 1'b1;
           if (read_chosen[ring] != read_dropped[ring]) begin
-            fetch_q[ring] <= read_chosen[ring] ? fetch_q[ring] + 1'b1 : fetch_q[ring] - 1'b1;
+            fetch_q[ring] <= read_chosen[ring] ? fetch_up : fetch_down;
           end
           if (tail_advance[ring]) cq_tail_q[ring] <= cq_tail_q[ring] + 1'b1;
           if (write_chosen[ring]) write_q[ring] <= write_q[ring] + 1'b1;
