@@ -258,6 +258,16 @@ released context, taking the bank at least every other cycle and spending no
 access on lines of other contexts. A request that reaches a line before the
 sweep step sees the old owner, and one that comes after sees a free line.
 
+Two details keep the tag array read off the macro's chip enable. A write is
+checked against the line named by its low flit, which sits in a register
+since the cycle before, so the high flit only has to match that flit's
+address and context. The two checks agree whenever the flits match, and a
+write whose flits differ is refused either way. The sweep keeps the tags of
+its current line and the next one in two registers that load in every cycle
+from registered line numbers. The late decision to step only sets a flag
+that picks between them in the next cycle. An idle bank rests on line 0 and
+follows that line's tag, so a sweep starts without a read of its own.
+
 DMA
 ---
 
@@ -406,7 +416,9 @@ from registered counters, which is safe because no second choice comes within
 four cycles of the first.
 
 F has one source of increments (a choice) and one of decrements (a drop), and
-both can fall in one cycle. That happens when a read of ring r fails while a
+both can fall in one cycle. F + 1 and F - 1 are formed from the register
+alone, bit by bit, because synthesis merged two adders into one behind the
+choice. That happens when a read of ring r fails while a
 new read of r is chosen, because ``ERROR`` is set only in the next cycle. F
 then stays as it is, and the new read is dropped in its own push cycle.
 
@@ -438,6 +450,13 @@ ring that was disabled after its choice is pushed and counted like any other.
 
 Completion writes
 ~~~~~~~~~~~~~~~~~
+
+Records enter the completion queue through a stage register, one a cycle, in
+round-robin order from the ending cores and from descriptors that the buffer
+retires without running them (a descriptor error or an aborting ring). The
+stage holds the chosen core's record and the retired one side by side and
+picks between them after the register, because the buffer's grant comes late
+and would otherwise load every bit of the record.
 
 A write is chosen by popping the completion queue. It goes to entry W mod
 2^SIZE with the phase bit of count W, and W increments. The write is posted,
