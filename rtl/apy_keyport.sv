@@ -134,10 +134,14 @@ module apy_keyport
   logic [BANK_W-1:0] rd_digit;
   logic rd_free;
   logic rd_start;
+  logic [ASM_ENTRIES-1:0] rd_entry_hot;
+  logic [SPAD_BANKS-1:0] rd_digit_hot;
   logic [SPAD_BANKS-1:0] ret_valid;
-  logic [ASM_PTR_W+BANK_W-1:0] ret_info;
-  logic [ASM_PTR_W-1:0] ret_entry;
-  logic [BANK_W-1:0] ret_digit;
+  logic [ASM_ENTRIES+SPAD_BANKS-1:0] ret_info;
+  logic [ASM_ENTRIES-1:0] ret_entry_hot;
+  logic [SPAD_BANKS-1:0] ret_digit_hot;
+  logic [LINE_WORDS-1:0] ret_word_valid;
+  logic [LINE_WORDS-1:0][WORD_W-1:0] ret_word_data;
 
   // Line assembly
   logic [WORD_W-1:0] asm_word_q[ASM_ENTRIES][LINE_WORDS];
@@ -398,20 +402,41 @@ module apy_keyport
     for (int unsigned b = 0; b < SPAD_BANKS; b++) key_spad_rd_row[b] = {cmd_slot_q, rd_index_q};
   end
 
+  // The entry and digit travel one-hot, because in binary their few bits fanned out to every
+  // word of both assembly buffers and missed the clock
+  always_comb begin
+    for (int unsigned e = 0; e < ASM_ENTRIES; e++) rd_entry_hot[e] = (rd_entry_q == ASM_PTR_W'(e));
+    for (int unsigned d = 0; d < SPAD_BANKS; d++) rd_digit_hot[d] = (rd_digit == BANK_W'(d));
+  end
+
   apy_read_pipe #(
       .BANKS  (SPAD_BANKS),
       .LATENCY(SPAD_RD_LATENCY),
-      .INFO_W (ASM_PTR_W + BANK_W)
+      .INFO_W (ASM_ENTRIES + SPAD_BANKS)
   ) u_read_pipe (
       .clk         (clk),
       .rst_n       (rst_n),
       .read_valid  (spad_key_rd_grant & rd_pending_q),
-      .read_info   ({rd_entry_q, rd_digit}),
+      .read_info   ({rd_entry_hot, rd_digit_hot}),
       .return_valid(ret_valid),
       .return_info (ret_info)
   );
 
-  assign {ret_entry, ret_digit} = ret_info;
+  assign {ret_entry_hot, ret_digit_hot} = ret_info;
+
+  // Word w of the line comes from bank w ^ digit
+  always_comb begin
+    ret_word_valid = '0;
+    ret_word_data  = '0;
+    for (int unsigned w = 0; w < LINE_WORDS; w++) begin
+      for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+        if (ret_digit_hot[BANK_W'(w)^BANK_W'(b)]) begin
+          ret_word_valid[w] = ret_word_valid[w] | ret_valid[b];
+          ret_word_data[w]  = ret_word_data[w] | spad_rd_data[b];
+        end
+      end
+    end
+  end
 
   // Line assembly, word w of line i coming from bank w ^ digit(i)
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,8 +450,10 @@ module apy_keyport
         asm_have_q[asm_send_ptr_q] <= '0;
         asm_send_ptr_q <= asm_send_ptr_q + 1'b1;
       end
-      for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-        if (ret_valid[b]) asm_have_q[ret_entry][BANK_W'(b)^ret_digit] <= 1'b1;
+      for (int unsigned e = 0; e < ASM_ENTRIES; e++) begin
+        for (int unsigned w = 0; w < LINE_WORDS; w++) begin
+          if (ret_entry_hot[e] && ret_word_valid[w]) asm_have_q[e][w] <= 1'b1;
+        end
       end
       if (rd_start) asm_alloc_ptr_q <= asm_alloc_ptr_q + 1'b1;
       if (rd_start != store_second_q) begin
@@ -437,8 +464,10 @@ module apy_keyport
 
   always_ff @(posedge clk) begin
     if (rd_start) asm_line_q[asm_alloc_ptr_q] <= next_line;
-    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-      if (ret_valid[b]) asm_word_q[ret_entry][BANK_W'(b)^ret_digit] <= spad_rd_data[b];
+    for (int unsigned e = 0; e < ASM_ENTRIES; e++) begin
+      for (int unsigned w = 0; w < LINE_WORDS; w++) begin
+        if (ret_entry_hot[e] && ret_word_valid[w]) asm_word_q[e][w] <= ret_word_data[w];
+      end
     end
   end
 
