@@ -134,6 +134,28 @@ module tb_host_mem (
   bit aw_presented_at_abort;
   bit ar_presented_at_abort;
 
+  // Requests of the register script. The script runs on the same clock edge
+  // as the channel block below and either may go first, so a request waits
+  // for the next edge's pass, where it takes effect whatever the order was.
+  typedef enum int {
+    REQUEST_PROFILE,
+    REQUEST_HOLD,
+    REQUEST_RELEASE,
+    REQUEST_WATCH_ADD,
+    REQUEST_WATCH_ARM,
+    REQUEST_ABORT
+  } request_kind_e;
+
+  typedef struct {
+    request_kind_e   kind;
+    longint unsigned cycle;
+    int unsigned     value[5];
+    logic [63:0]     low;
+    logic [63:0]     high;
+  } request_t;
+
+  request_t requests[$];
+
   initial begin
     longint unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -739,10 +761,68 @@ module tb_host_mem (
     end
   endfunction
 
+  // Script requests
+
+  function automatic void post(input request_kind_e kind, input int unsigned value0,
+                               input int unsigned value1 = 0, input int unsigned value2 = 0,
+                               input int unsigned value3 = 0, input int unsigned value4 = 0,
+                               input logic [63:0] low = '0, input logic [63:0] high = '0);
+    request_t entry;
+    entry.kind = kind;
+    entry.cycle = cycle_count;
+    entry.value = '{value0, value1, value2, value3, value4};
+    entry.low = low;
+    entry.high = high;
+    requests.push_back(entry);
+  endfunction
+
+  function automatic void request_profile(input int unsigned number);
+    post(REQUEST_PROFILE, number);
+  endfunction
+
+  function automatic void request_hold(input int unsigned total, input int unsigned min_reads,
+                                       input int unsigned min_writes, input bit with_reads,
+                                       input bit with_writes);
+    post(REQUEST_HOLD, total, min_reads, min_writes, int'(with_reads), int'(with_writes));
+  endfunction
+
+  function automatic void request_release(input int unsigned spread);
+    post(REQUEST_RELEASE, spread);
+  endfunction
+
+  function automatic void request_watch_add(input int unsigned ring, input logic [63:0] low,
+                                            input logic [63:0] high);
+    post(REQUEST_WATCH_ADD, ring, 0, 0, 0, 0, low, high);
+  endfunction
+
+  function automatic void request_watch_arm(input int unsigned ring);
+    post(REQUEST_WATCH_ARM, ring);
+  endfunction
+
+  // Called on the edge that completes the abort write. The script sees the
+  // handshake signals as they were before that edge, and an address or beat
+  // still waiting after it is the one that may go out as it is.
   function automatic void note_abort();
-    w_presented_at_abort  = m_axi_wvalid;
-    aw_presented_at_abort = m_axi_awvalid;
-    ar_presented_at_abort = m_axi_arvalid;
+    post(REQUEST_ABORT, int'(m_axi_awvalid && !m_axi_awready), int'(m_axi_wvalid && !m_axi_wready),
+         int'(m_axi_arvalid && !m_axi_arready));
+  endfunction
+
+  function automatic void apply_request(input request_t entry);
+    case (entry.kind)
+      REQUEST_PROFILE: apply_profile(entry.value[0]);
+      REQUEST_HOLD:
+      hold_responses(entry.value[0], entry.value[1], entry.value[2], entry.value[3][0],
+                     entry.value[4][0]);
+      REQUEST_RELEASE: release_held(entry.value[0]);
+      REQUEST_WATCH_ADD: watch_add(entry.value[0], entry.low, entry.high);
+      REQUEST_WATCH_ARM: watch_arm(entry.value[0]);
+      REQUEST_ABORT: begin
+        aw_presented_at_abort = entry.value[0][0];
+        w_presented_at_abort  = entry.value[1][0];
+        ar_presented_at_abort = entry.value[2][0];
+      end
+      default: ;
+    endcase
   endfunction
 
   function automatic void clear_controls();
@@ -766,6 +846,10 @@ module tb_host_mem (
   // Outstanding transactions are dropped at reset but memory contents stay,
   // as host memory keeps its data when its interconnect is reset.
   always @(posedge clk or negedge rst_n) begin
+    while (requests.size() != 0 && requests[0].cycle < cycle_count) begin
+      apply_request(requests.pop_front());
+    end
+
     if (!rst_n) begin
       reads.delete();
       writes.delete();

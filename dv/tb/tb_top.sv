@@ -515,17 +515,17 @@ module tb_top;
         if (data > 32'd4) begin
           return 1'b0;
         end
-        u_mem.apply_profile(int'(data));
+        u_mem.request_profile(int'(data));
         note($sformatf("host memory: profile %0d", data));
       end
       TB_HOLD: begin
         if (data[7:0] == 0 || data[7:0] > AXI_IDS || data[31:26] != 0) begin
           return 1'b0;
         end
-        u_mem.hold_responses(int'(data[7:0]), int'(data[15:8]), int'(data[23:16]), data[24],
-                             data[25]);
+        u_mem.request_hold(int'(data[7:0]), int'(data[15:8]), int'(data[23:16]), data[24],
+                           data[25]);
       end
-      TB_RELEASE: u_mem.release_held(int'(data[15:0]));
+      TB_RELEASE: u_mem.request_release(int'(data[15:0]));
       TB_PAIR_ADDRESS: begin
         pair_armed   = data[31];
         pair_address = data[11:0];
@@ -538,13 +538,13 @@ module tb_top;
         if (data >= RINGS || watch_high < watch_low) begin
           return 1'b0;
         end
-        u_mem.watch_add(int'(data), watch_low, watch_high);
+        u_mem.request_watch_add(int'(data), watch_low, watch_high);
       end
       TB_WATCH_ARM: begin
         if (data[7:0] >= RINGS || !data[8]) begin
           return 1'b0;
         end
-        u_mem.watch_arm(int'(data[7:0]));
+        u_mem.request_watch_arm(int'(data[7:0]));
       end
       default: return 1'b0;
     endcase
@@ -605,11 +605,14 @@ module tb_top;
         && 12'((int'(address) - int'(RING_BASE)) % int'(RING_STRIDE)) == RING_CONTROL;
   endfunction
 
-  // A read of a block or testbench register; a testbench read takes one cycle
+  // A read of a block or testbench register. A testbench read takes one cycle
+  // and is made at the falling edge, when host memory has finished the rising
+  // edge's work in every simulator.
   task automatic script_read(input logic [255:0] address, input bit quiet,
                              output logic [31:0] value, output bit ok);
     ok = 1'b1;
     if (is_tb_register(address)) begin
+      @(negedge clk);
       ok = tb_register_read(address[31:0], quiet, value);
       @(posedge clk);
     end else begin
