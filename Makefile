@@ -17,6 +17,18 @@ ELAB_BUILDS ?= 8:4 1:2
 
 UNIT_TESTS  := lane agen keybank fifo_ram
 
+# Verilator runs the top-level tests of builds up to this many cores. The
+# sixteen-core compile is left out of make test for its length.
+VERILATOR_MAX_CORES ?= 8
+
+# C++ optimization of Verilator models. The default -Os took more than twice
+# the processor time of -O1 to compile, and -O1 runs were only a fifth slower.
+VERILATOR_COMPILER_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Vectors are written again only when the model or a test case changes
+VECTORS        := $(BUILD)/vectors
+VECTOR_SOURCES := $(shell find dv/model dv/tests/cases -type f -not -path '*/__pycache__/*')
+
 # Tests also run from a random initial state of every flop
 RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,multicore_c2,rst_mid_burst,dma_config_busy
 
@@ -66,7 +78,8 @@ unit:
 	  grep -q PASS $(BUILD)/unit/$$unit.sim.log || { echo "no PASS line"; exit 1; }; \
 	  echo "unit $$unit (verilator)"; \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
-	    -f dv/unit/$$unit/files.f --top-module tb_$$unit -Mdir $(BUILD)/unit/$$unit.obj \
+	    -MAKEFLAGS "$(VERILATOR_COMPILER_FLAGS)" -f dv/unit/$$unit/files.f --top-module tb_$$unit \
+	    -Mdir $(BUILD)/unit/$$unit.obj \
 	    > $(BUILD)/unit/$$unit.build.log 2>&1 || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
 	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit +verilator+coverage+file+$(BUILD)/unit/$$unit.coverage.dat \
 	    > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
@@ -75,7 +88,7 @@ unit:
 	done
 
 top-random: vectors
-	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/top_random --sim "$(SIM_TEMPLATE)" \
+	$(PY) dv/run_top.py --vectors $(VECTORS) --build $(BUILD)/top_random --sim "$(SIM_TEMPLATE)" \
 	  --simulators sim --tests $(RANDOM_INIT_TESTS) --jobs $(JOBS) --extra "$(call SIM_RANDOM_INIT,$(SEED))"
 
 # Figures of the default build from the top-level logs, and the constant-time pair
@@ -88,18 +101,24 @@ ct-compare: vectors
 	@mkdir -p $(BUILD)/ct
 	@for test in ct_a ct_b; do \
 	  rm -f $(BUILD)/ct/$$test.trace; \
-	  $(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/ct --sim "$(SIM_TEMPLATE)" \
+	  $(PY) dv/run_top.py --vectors $(VECTORS) --build $(BUILD)/ct --sim "$(SIM_TEMPLATE)" \
 	    --simulators sim --tests $$test --extra "+trace=$(BUILD)/ct/$$test.trace" || exit 1; \
 	done
 	$(PY) dv/perf_report.py --trace-a $(BUILD)/ct/ct_a.trace --trace-b $(BUILD)/ct/ct_b.trace \
 	  --out $(BUILD)/ct/results.txt
 
-vectors: venv
-	$(PY) dv/model/gen_vectors.py --out $(BUILD)/vectors --test all
+$(VECTORS)/.done: $(VECTOR_SOURCES) $(VENV)/.done
+	rm -rf $(VECTORS)
+	$(PY) dv/model/gen_vectors.py --out $(VECTORS) --test all
+	touch $@
 
+vectors: $(VECTORS)/.done
+
+# Tests run in both simulators must end on the same cycle with the same manager-port trace
 top: vectors
-	$(PY) dv/run_top.py --vectors $(BUILD)/vectors --build $(BUILD)/top --sim "$(SIM_TEMPLATE)" \
-	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS) --coverage
+	$(PY) dv/run_top.py --vectors $(VECTORS) --build $(BUILD)/top --sim "$(SIM_TEMPLATE)" \
+	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS) --coverage --compare \
+	  --verilator-max-cores $(VERILATOR_MAX_CORES) --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)"
 
 # Protocol models, outside CI
 model:
@@ -111,7 +130,7 @@ mutants-draw:
 	dv/mutants/draw.sh
 
 mutants: vectors
-	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(BUILD)/vectors \
+	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(VECTORS) \
 	  --sim "$(SIM_TEMPLATE)" --sim-lint "$(SIM_LINT_TEMPLATE)" --jobs $(JOBS)
 
 clean:

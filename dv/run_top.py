@@ -2,14 +2,18 @@
 """Run the top-level tests in the simulator and in Verilator, in parallel."""
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+CYCLES = re.compile(r"^tb: cycles (\d+),", re.MULTILINE)
 
 
 def read_meta(folder):
@@ -46,6 +50,45 @@ def verdict(name, code, log):
     return passed
 
 
+class Slots:
+    """A number of slots, granted in the order they were asked for."""
+
+    def __init__(self, total):
+        self.free = total
+        self.waiting = collections.deque()
+        self.condition = threading.Condition()
+
+    def take(self):
+        ticket = object()
+        with self.condition:
+            self.waiting.append(ticket)
+            self.condition.wait_for(lambda: self.waiting[0] is ticket and self.free > 0)
+            self.waiting.popleft()
+            self.free -= 1
+            self.condition.notify_all()
+
+    def give(self):
+        with self.condition:
+            self.free += 1
+            self.condition.notify_all()
+
+
+def first_difference(path_a, path_b):
+    """Line number and the two lines where two traces first differ, or None."""
+    lines_a = path_a.read_text().splitlines() if path_a.exists() else None
+    lines_b = path_b.read_text().splitlines() if path_b.exists() else None
+    if lines_a is None or lines_b is None:
+        return 0, "missing trace", ""
+    for number, (a, b) in enumerate(zip(lines_a, lines_b), 1):
+        if a != b:
+            return number, a, b
+    if len(lines_a) != len(lines_b):
+        number = min(len(lines_a), len(lines_b)) + 1
+        return number, "end" if number > len(lines_a) else lines_a[number - 1], \
+            "end" if number > len(lines_b) else lines_b[number - 1]
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--vectors", required=True)
@@ -53,19 +96,26 @@ def main():
     parser.add_argument("--sim", required=True, help="run template with {files} {top} {seed} {plus}")
     parser.add_argument("--simulators", default="sim,verilator")
     parser.add_argument("--tests", default="all")
+    parser.add_argument("--cores", default="", help="run only the tests of these core counts, comma separated")
     parser.add_argument("--known", default=str(ROOT / "dv/known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--rtl", default="rtl/apy.f")
     parser.add_argument("--extra", default="")
-    parser.add_argument("--verilator-max-cores", type=int, default=2,
+    parser.add_argument("--verilator-max-cores", type=int, default=4,
                         help="Verilator builds only up to this many cores, to keep its compile time short")
+    parser.add_argument("--verilator-make-flags", default="",
+                        help="variables for the make that compiles a Verilator model, such as OPT_FAST=-O1")
     parser.add_argument("--bind", default="dv/bind/bind.f")
     parser.add_argument("--tb", default="dv/tb/tb.f")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator builds count lines, branches and cover properties; one .dat per run")
     parser.add_argument("--cover", default="dv/coverage/cover.f",
                         help="file list of the cover properties compiled in with --coverage")
+    parser.add_argument("--compare", action="store_true",
+                        help="a test run in both simulators must end on the same cycle with the same "
+                             "manager-port trace")
     args = parser.parse_args()
 
     vectors = pathlib.Path(args.vectors)
@@ -88,57 +138,124 @@ def main():
     simulators = args.simulators.split(",")
     files = ["-f", args.rtl, "-f", args.bind, "-f", args.tb]
     coverage = ["--coverage-line", "--coverage-user", "-f", args.cover] if args.coverage else []
+    make_flags = ["-MAKEFLAGS", args.verilator_make_flags] if args.verilator_make_flags else []
+    wanted_cores = {int(c) for c in args.cores.split(",") if c}
     configs = {}
     for name in names:
         meta = read_meta(vectors / name)
-        configs.setdefault((int(meta["cores"]), int(meta["lanes"])), []).append((name, meta))
+        key = (int(meta["cores"]), int(meta["lanes"]))
+        if wanted_cores and key[0] not in wanted_cores:
+            continue
+        configs.setdefault(key, []).append((name, meta))
+    if not configs:
+        sys.exit("no test matches the selection")
+    compare = args.compare and "sim" in simulators and "verilator" in simulators
 
-    # Verilator builds, one per configuration
-    binaries = {}
-    if "verilator" in simulators:
-        for cores, lanes in configs:
-            if cores > args.verilator_max_cores:
-                continue
-            obj = build / f"verilator_c{cores}_l{lanes}"
-            cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-O2", "-j", str(args.jobs), "--top-module", "tb_top", "-Mdir", str(obj),
-                   f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files, *coverage]
-            code = run(cmd, build / f"verilator_c{cores}_l{lanes}.log", args.timeout)
-            if code != 0:
-                print(f"BUILD verilator cores={cores} lanes={lanes} FAIL (see {obj}.log)")
-                return 1
-            binaries[(cores, lanes)] = obj / "Vtb_top"
-
-    jobs = []
-    for (cores, lanes), tests in configs.items():
-        for name, meta in tests:
-            seed = meta.get("seed", "1")
-            plus = [f"+vectors={vectors / name}", f"+seed={seed}"]
-            if "sim" in simulators:
-                fill = {"files": [f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files],
-                        "top": ["tb_top"], "seed": [seed], "plus": [*args.extra.split(), *plus]}
-                jobs.append((name, "sim", expand(args.sim, fill), build / f"{name}.sim.log"))
-            if (cores, lanes) in binaries:
-                cmd = [str(binaries[(cores, lanes)]), f"+verilator+seed+{seed}", *plus]
-                if args.coverage:
-                    cmd.append(f"+verilator+coverage+file+{build / (name + '.coverage.dat')}")
-                jobs.append((name, "verilator", cmd, build / f"{name}.verilator.log"))
-
+    # Largest builds first, because they take longest. Two builds compile at
+    # once on half the processors each, beside the runs, so that no processor
+    # waits while a build is in its serial part.
+    slots = Slots(max(1, args.jobs))
+    build_slots = Slots(2)
+    build_threads = max(1, args.jobs // 2)
+    built = [key for key in sorted(configs, reverse=True) if key[0] <= args.verilator_max_cores] \
+        if "verilator" in simulators else []
+    lock = threading.Lock()
+    results = []
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run, cmd, log, args.timeout): (name, sim, log) for name, sim, cmd, log in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            name, sim, log = futures[future]
-            passed = verdict(name, future.result(), log)
-            if passed:
-                status = "PASS"
-            elif name in known:
-                status = "FAIL (known issue)"
-            else:
-                status = "FAIL"
+
+    def report(name, sim, passed, log, detail=""):
+        nonlocal failures
+        if passed:
+            status = "PASS"
+        elif name in known:
+            status = "FAIL (known issue)"
+        else:
+            status = "FAIL"
+        with lock:
+            if status == "FAIL":
                 failures += 1
-            print(f"{name:24s} {sim:10s} {status}  {log}", flush=True)
-    print(f"{len(jobs)} runs, {failures} unexpected failures")
+            results.append((name, sim, passed))
+            print(f"{name:24s} {sim:10s} {status}  {log}{detail}", flush=True)
+
+    def plus_args(name, seed, sim):
+        plus = [f"+vectors={vectors / name}", f"+seed={seed}"]
+        if compare:
+            plus.append(f"+trace={build / (name + '.' + sim + '.trace')}")
+        return plus
+
+    def simulate(name, sim, cmd, log):
+        slots.take()
+        try:
+            code = run(cmd, log, args.timeout)
+        finally:
+            slots.give()
+        report(name, sim, verdict(name, code, log), log)
+
+    def verilate(pool, cores, lanes):
+        obj = build / f"verilator_c{cores}_l{lanes}"
+        log = build / f"verilator_c{cores}_l{lanes}.log"
+        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-O2", "-j", str(build_threads), *make_flags, "--top-module", "tb_top", "-Mdir", str(obj),
+               f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files, *coverage]
+        build_slots.take()
+        start = time.monotonic()
+        try:
+            code = run(cmd, log, args.build_timeout)
+        finally:
+            build_slots.give()
+        seconds = time.monotonic() - start
+        if code != 0:
+            for name, _ in configs[(cores, lanes)]:
+                report(name, "verilator", False, log, " (build failed)")
+            return []
+        with lock:
+            print(f"BUILD verilator cores={cores} lanes={lanes} done in {seconds:.0f} s", flush=True)
+        runs = []
+        for name, meta in configs[(cores, lanes)]:
+            seed = meta.get("seed", "1")
+            cmd = [str(obj / "Vtb_top"), f"+verilator+seed+{seed}", *args.extra.split(),
+                   *plus_args(name, seed, "verilator")]
+            if args.coverage:
+                cmd.append(f"+verilator+coverage+file+{build / (name + '.coverage.dat')}")
+            runs.append(pool.submit(simulate, name, "verilator", cmd, build / f"{name}.verilator.log"))
+        return runs
+
+    workers = len(built) + sum(len(tests) for tests in configs.values()) * len(simulators)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
+        pending = [pool.submit(verilate, pool, cores, lanes) for cores, lanes in built]
+        for (cores, lanes), tests in configs.items():
+            for name, meta in tests:
+                seed = meta.get("seed", "1")
+                if "sim" in simulators:
+                    fill = {"files": [f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files],
+                            "top": ["tb_top"], "seed": [seed],
+                            "plus": [*args.extra.split(), *plus_args(name, seed, "sim")]}
+                    pending.append(pool.submit(simulate, name, "sim", expand(args.sim, fill),
+                                               build / f"{name}.sim.log"))
+        while pending:
+            future = pending.pop(0)
+            pending += future.result() or []
+
+    # Both simulators must agree on every test they both ran and passed
+    compared = 0
+    if compare:
+        both = collections.Counter(name for name, _, passed in results if passed)
+        for name in sorted(name for name, count in both.items() if count == 2):
+            compared += 1
+            cycles = []
+            for sim in ("sim", "verilator"):
+                match = CYCLES.search((build / f"{name}.{sim}.log").read_text(errors="replace"))
+                cycles.append(match.group(1) if match else "none")
+            difference = first_difference(build / f"{name}.sim.trace", build / f"{name}.verilator.trace")
+            if cycles[0] == cycles[1] != "none" and difference is None:
+                continue
+            detail = f" cycles {cycles[0]} and {cycles[1]}"
+            if difference is not None:
+                detail += f", traces differ at line {difference[0]}: '{difference[1]}' and '{difference[2]}'"
+            report(name, "compare", False, build / f"{name}.sim.trace", detail)
+
+    runs = sum(1 for _, sim, _ in results if sim != "compare")
+    print(f"{runs} runs, {compared} compared between simulators, {failures} unexpected failures")
     return 1 if failures else 0
 
 
