@@ -60,9 +60,26 @@ Checks
      - ``dv/formal``
      - ``make formal``
 
-Every top-level test runs in the simulator. Verilator runs the tests whose
-build has at most two cores, because its compile time grows with the core
-count (about nine minutes at eight cores).
+Every top-level test runs in the simulator. ``make test`` also runs in
+Verilator the unit tests and every top-level test whose build has at most
+eight cores. The sixteen-core test runs in the simulator only, because the
+Verilator compile time grows with the core count, and ``make top
+VERILATOR_MAX_CORES=16`` runs it in both. A test that runs in both must end on
+the same cycle and give the same manager-port trace in both, or it fails,
+because two correct simulators can only disagree where the testbench or the
+RTL has a race.
+
+The testbench keeps its own processes out of such races. The register script
+and host memory both wake on the rising edge, and no simulator promises which
+of them runs first. A request of the script to host memory (profile, hold,
+release, watch or abort) therefore takes effect on host memory's next edge
+whichever ran first, and a testbench register is read at the falling edge.
+
+CI (``.ci/run``) runs lint, test, formal, elab and mutants side by side, and
+coverage after test. Each step writes its own log under ``build/ci``, the log
+of every failed step is printed at the end, and any failed step fails the run.
+Test holds the longest path, so it gets every processor and runs its parts in
+parallel, while formal and mutants get half as many each.
 
 Top-level tests
 ---------------
@@ -457,14 +474,14 @@ Coverage
 --------
 
 ``make coverage`` reads the Verilator runs of ``make test`` (the unit tests
-and every top-level test whose build has at most two cores) and counts, over
+and every top-level test whose build has at most eight cores) and counts, over
 ``rtl/*.sv``, every source line inside a Verilator line or branch coverage
 point and every arm of an if, ternary or case. The target is 90% of lines and
 90% of branches. Exclusions, each with its reason, are in
 ``dv/coverage/exclude.txt``, and the test plan's cover points (SVA ``cover
 property`` in ``dv/bind/apy_cover*.sv``) are listed in
-``dv/coverage/cover_points.txt``. Code that only the four-, eight- and
-sixteen-core builds elaborate is not counted. A cover point that no test hits
+``dv/coverage/cover_points.txt``. Code that only the sixteen-core build
+elaborates is not counted. A cover point that no test hits
 fails the target unless it is listed in ``dv/known_failures.txt`` and in the
 known issues.
 
