@@ -12,7 +12,7 @@ CORES = 8
 LANES = 4
 
 RINGS = 8
-LOG2N = 10
+LOG2N = 12
 ROUNDS = (
     (1, dict(total=16, reads=8)),
     (2, dict(total=12, writes=4, hold_writes=True)),
