@@ -96,14 +96,13 @@ def main():
     parser.add_argument("--sim", required=True, help="run template with {files} {top} {seed} {plus}")
     parser.add_argument("--simulators", default="sim,verilator")
     parser.add_argument("--tests", default="all")
-    parser.add_argument("--cores", default="", help="run only the tests of these core counts, comma separated")
     parser.add_argument("--known", default=str(ROOT / "dv/known_failures.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--rtl", default="rtl/apy.f")
     parser.add_argument("--extra", default="")
-    parser.add_argument("--verilator-max-cores", type=int, default=4,
+    parser.add_argument("--verilator-max-cores", type=int, default=8,
                         help="Verilator builds only up to this many cores, to keep its compile time short")
     parser.add_argument("--verilator-make-flags", default="",
                         help="variables for the make that compiles a Verilator model, such as OPT_FAST=-O1")
@@ -139,16 +138,10 @@ def main():
     files = ["-f", args.rtl, "-f", args.bind, "-f", args.tb]
     coverage = ["--coverage-line", "--coverage-user", "-f", args.cover] if args.coverage else []
     make_flags = ["-MAKEFLAGS", args.verilator_make_flags] if args.verilator_make_flags else []
-    wanted_cores = {int(c) for c in args.cores.split(",") if c}
     configs = {}
     for name in names:
         meta = read_meta(vectors / name)
-        key = (int(meta["cores"]), int(meta["lanes"]))
-        if wanted_cores and key[0] not in wanted_cores:
-            continue
-        configs.setdefault(key, []).append((name, meta))
-    if not configs:
-        sys.exit("no test matches the selection")
+        configs.setdefault((int(meta["cores"]), int(meta["lanes"])), []).append((name, meta))
     compare = args.compare and "sim" in simulators and "verilator" in simulators
 
     # Largest builds first, because they take longest. Two builds compile at
@@ -213,8 +206,7 @@ def main():
         runs = []
         for name, meta in configs[(cores, lanes)]:
             seed = meta.get("seed", "1")
-            cmd = [str(obj / "Vtb_top"), f"+verilator+seed+{seed}", *args.extra.split(),
-                   *plus_args(name, seed, "verilator")]
+            cmd = [str(obj / "Vtb_top"), f"+verilator+seed+{seed}", *plus_args(name, seed, "verilator")]
             if args.coverage:
                 cmd.append(f"+verilator+coverage+file+{build / (name + '.coverage.dat')}")
             runs.append(pool.submit(simulate, name, "verilator", cmd, build / f"{name}.verilator.log"))
