@@ -17,9 +17,8 @@ ELAB_BUILDS ?= 8:4 1:2
 
 UNIT_TESTS  := lane agen keybank fifo_ram
 
-# Verilator runs the top-level tests of builds up to this many cores. The
-# sixteen-core compile is left out of make test for its length.
-VERILATOR_MAX_CORES ?= 8
+# Verilator runs the top-level tests of builds up to this many cores
+VERILATOR_MAX_CORES ?= 16
 
 # C++ optimization of Verilator models. The default -Os took more than twice
 # the processor time of -O1 to compile, and -O1 runs were only a fifth slower.

@@ -60,14 +60,14 @@ Checks
      - ``dv/formal``
      - ``make formal``
 
-Every top-level test runs in the simulator. ``make test`` also runs in
-Verilator the unit tests and every top-level test whose build has at most
-eight cores. The sixteen-core test runs in the simulator only, because the
-Verilator compile time grows with the core count, and ``make top
-VERILATOR_MAX_CORES=16`` runs it in both. A test that runs in both must end on
-the same cycle and give the same manager-port trace in both, or it fails,
-because two correct simulators can only disagree where the testbench or the
-RTL has a race.
+Every unit and top-level test runs in the simulator and in Verilator under
+``make test``, at every build the tests use (one core at two, four and eight
+lanes, and two, four, eight and sixteen cores at the lanes of their tests).
+``VERILATOR_MAX_CORES`` can leave the larger builds out of Verilator, whose
+compile time grows with the core count. A test must end on the same cycle and
+give the same manager-port trace in both simulators, or it fails, because two
+correct simulators can only disagree where the testbench or the RTL has a
+race.
 
 The testbench keeps its own processes out of such races. The register script
 and host memory both wake on the rising edge, and no simulator promises which
@@ -474,14 +474,13 @@ Coverage
 --------
 
 ``make coverage`` reads the Verilator runs of ``make test`` (the unit tests
-and every top-level test whose build has at most eight cores) and counts, over
+and every top-level test) and counts, over
 ``rtl/*.sv``, every source line inside a Verilator line or branch coverage
 point and every arm of an if, ternary or case. The target is 90% of lines and
 90% of branches. Exclusions, each with its reason, are in
 ``dv/coverage/exclude.txt``, and the test plan's cover points (SVA ``cover
 property`` in ``dv/bind/apy_cover*.sv``) are listed in
-``dv/coverage/cover_points.txt``. Code that only the sixteen-core build
-elaborates is not counted. A cover point that no test hits
+``dv/coverage/cover_points.txt``. A cover point that no test hits
 fails the target unless it is listed in ``dv/known_failures.txt`` and in the
 known issues.
 

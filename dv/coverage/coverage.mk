@@ -1,5 +1,5 @@
 # Line, branch and cover-point coverage of the Verilator runs of make test:
-# the unit tests and every top-level test whose build has at most eight cores.
+# the unit tests and every top-level test.
 # Included by the project Makefile. Run make test first; missing data fails.
 
 COVERAGE_TARGET ?= 90
