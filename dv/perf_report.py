@@ -477,8 +477,10 @@ def main():
             runs = [read_log(path) for path in logs]
             failed = sorted(f"{run['test']} ({run['simulator']})" for run in runs
                             if not run["passed"])
-            default = [run for run in runs if run["passed"] and run["cores"] == DEFAULT_CORES
-                       and run["lanes"] == DEFAULT_LANES]
+            # The runner fails any test whose two simulators disagree, so the
+            # figures take one simulator's runs and count no sample twice
+            default = [run for run in runs if run["passed"] and run["simulator"] == "sim"
+                       and run["cores"] == DEFAULT_CORES and run["lanes"] == DEFAULT_LANES]
             if failed:
                 details.append("Runs left out because they did not pass: " + ", ".join(failed))
             for name, description, target, pick, worst, check, unit in FIGURES:
