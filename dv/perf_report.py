@@ -504,7 +504,7 @@ def main():
                     details.append(f"  {test:24s} {simulator:10s} {weight:5d} samples, "
                                    f"{min(values)} to {max(values)}")
             for case in REVIEW_CASES:
-                case_rows, case_details = case(runs)
+                case_rows, case_details = case([run for run in runs if run["simulator"] == "sim"])
                 for row in case_rows:
                     add_row(row.name, row.description, row.target, row.measured,
                             row.result == "pass", row.samples, reported=row.result == "reported")
