@@ -16,7 +16,7 @@ proofs=(
   "ct bank"
   "ct core"
   "keymem bank"
-  "keymem bmc"
+  "keymem network"
   "keymem cover"
   "noc credits"
   "noc fifo"

@@ -22,8 +22,6 @@ module apy_keymem_fv (
   localparam int unsigned CORES = 1;
   localparam int unsigned INITIATORS = CORES + 1;
   localparam int unsigned TARGETS = KEY_BANKS + CORES;
-  localparam int unsigned CREDIT_W = $clog2(NOC_IN_DEPTH + 1);
-  localparam int unsigned HELD_W = $clog2(CORE_INIT_RX_DEPTH + 2);
 
   flit_t [INITIATORS-1:0] init_req_flit;
   logic  [INITIATORS-1:0] init_req_valid;
@@ -86,18 +84,29 @@ module apy_keymem_fv (
     assign tgt_rsp_valid[t]  = 1'b0;
   end
 
-  // The network resets in the first cycle. The bank starts where its reset sweep has ended,
-  // with every line tagged freely, because a sweep of 256 cycles is beyond reach of the solver.
-  // Any such tagging is reachable by writes after the sweep.
-  logic first_cycle_q = 1'b1;
+  apy_keymem_fv_setup #(
+      .WIDTH($bits({watched_initiator, watched_ctx, watched_line}))
+  ) u_setup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .choice            ({watched_initiator, watched_ctx, watched_line}),
+      .watched_ctx       (watched_ctx),
+      .release_start     (release_start),
+      .release_ctx       (release_ctx),
+      .release_busy      (release_busy),
+      .reset_busy        (reset_busy),
+      .bank_release_start(bank_release_start),
+      .bank_release_ctx  (release_ctx_q)
+  );
 
-  always_ff @(posedge clk) first_cycle_q <= 1'b0;
-
+  // The cover starts the bank where its reset sweep has ended, with every line free, because
+  // a sweep of 256 cycles is beyond reach of the solver there. The proofs reset it.
+`ifdef APY_FV_AFTER_SWEEP
   assign bank_rst_n = 1'b1;
 
   always_comb begin
-    assume (rst_n == !first_cycle_q);
-    if (first_cycle_q) begin
+    if (u_setup.first_cycle_q) begin
+      assume (u_bank.tags_q == '0);
       assume (u_bank.u_rx_fifo.count_q == '0);
       assume (u_bank.u_rx_fifo.write_ptr_q == u_bank.u_rx_fifo.read_ptr_q);
       assume (!u_bank.rx_held_q);
@@ -111,134 +120,243 @@ module apy_keymem_fv (
       assume (!u_bank.valid_s1);
       assume (u_bank.u_rsp_fifo.count_q == '0);
       assume (u_bank.u_rsp_fifo.write_ptr_q == u_bank.u_rsp_fifo.read_ptr_q);
-      assume (u_bank.u_rsp_credit.credits_q == CREDIT_W'(NOC_IN_DEPTH));
+      assume (u_bank.u_rsp_credit.credits_q == NOC_IN_DEPTH);
       assume (!u_bank.out_valid_q);
       assume (!u_bank.second_pending_q);
     end
   end
+`else
+  assign bank_rst_n = rst_n;
+`endif
 
-  // Symbolic choices hold still
-  logic             watched_initiator_q;
-  logic [CTX_W-1:0] watched_ctx_q;
-  logic [      7:0] watched_line_q;
-
-  always_ff @(posedge clk) begin
-    watched_initiator_q <= watched_initiator;
-    watched_ctx_q <= watched_ctx;
-    watched_line_q <= watched_line;
-  end
-
-  always_comb begin
-    assume (watched_ctx != '0);
-    if (!first_cycle_q) begin
-      assume (watched_initiator == watched_initiator_q);
-      assume (watched_ctx == watched_ctx_q);
-      assume (watched_line == watched_line_q);
-    end
-  end
-
-  // Release sweeps, as the key memory starts them
-  assign bank_release_start = release_start && !release_busy && !reset_busy;
-
-  always_ff @(posedge clk) begin
-    if (first_cycle_q) begin
-      release_ctx_q <= '0;
-    end else if (bank_release_start) begin
-      release_ctx_q <= release_ctx;
-    end
-  end
-
-  // Initiators keep the credit rule, send both flits of a line write back to back and address
-  // only this bank. The watched initiator always sends its own context.
-  logic [INITIATORS-1:0][CREDIT_W-1:0] req_credits_q;
-  logic [INITIATORS-1:0] second_pending_q;
-  flit_hdr_t [INITIATORS-1:0] second_hdr_q;
-  logic [INITIATORS-1:0][HELD_W-1:0] held_q;
-
+  // Initiators address only this bank, and the watched one always sends its own context
   for (genvar i = 0; i < INITIATORS; i++) begin : g_initiator
-    logic credit_ok;
-
-    assign credit_ok = req_credits_q[i] >= (init_write[i] ? 2 : 1);
-    assign init_req_valid[i] = second_pending_q[i] || (init_send[i] && credit_ok);
+    flit_hdr_t hdr;
 
     always_comb begin
-      init_req_flit[i] = '0;
-      init_req_flit[i].data = '0;
-      if (second_pending_q[i]) begin
-        init_req_flit[i].hdr = second_hdr_q[i];
-        init_req_flit[i].hdr.last = 1'b1;
-      end else begin
-        init_req_flit[i].hdr.dst   = bank_node(4'd0);
-        init_req_flit[i].hdr.ftype = init_write[i] ? FLIT_KEY_WR : FLIT_KEY_RD;
-        init_req_flit[i].hdr.ctx   = init_ctx[i];
-        init_req_flit[i].hdr.addr  = init_addr[i];
-        init_req_flit[i].hdr.last  = !init_write[i];
-      end
+      hdr       = '0;
+      hdr.dst   = bank_node(4'd0);
+      hdr.ftype = init_write[i] ? FLIT_KEY_WR : FLIT_KEY_RD;
+      hdr.ctx   = init_ctx[i];
+      hdr.addr  = init_addr[i];
       if ((1'(i) == watched_initiator) && init_send[i]) assume (init_ctx[i] == watched_ctx);
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_credits_q[i] <= CREDIT_W'(NOC_IN_DEPTH);
-        second_pending_q[i] <= 1'b0;
-        held_q[i] <= '0;
-      end else begin
-        req_credits_q[i] <= req_credits_q[i] - CREDIT_W'(init_req_valid[i]) +
-            CREDIT_W'(req_credit[i]);
-        second_pending_q[i] <= init_req_valid[i] && !second_pending_q[i] && init_write[i];
-        held_q[i] <= held_q[i] + HELD_W'(init_rsp_valid[i]) - HELD_W'(init_rsp_credit[i]);
+    apy_keymem_fv_requester #(
+        .CREDITS(NOC_IN_DEPTH),
+        .HELD   (CORE_INIT_RX_DEPTH)
+    ) u_requester (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .send      (init_send[i]),
+        .hdr       (hdr),
+        .req_flit  (init_req_flit[i]),
+        .req_valid (init_req_valid[i]),
+        .req_credit(req_credit[i]),
+        .rsp_valid (init_rsp_valid[i]),
+        .pop       (init_pop[i]),
+        .rsp_credit(init_rsp_credit[i])
+    );
+  end
+
+  // Owner and paint of the watched line
+  logic [CTX_W-1:0] owner_q;
+  logic             painted_q;
+
+  apy_keymem_fv_owner u_owner (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .watched_line(watched_line),
+      .watched_ctx (watched_ctx),
+      .tag_write   (u_bank.tag_write),
+      .tag_value   (u_bank.tag_value),
+      .ram_read    (u_bank.ram_enable && !u_bank.ram_write),
+      .ram_index   (u_bank.ram_index),
+      .owner_q     (owner_q),
+      .painted_q   (painted_q)
+  );
+
+  // Invariants of the bank
+  node_t watched_node;
+
+  assign watched_node = watched_initiator ? dma_node() : core_node(4'd0);
+
+  apy_keymem_fv_invariants #(
+      .STAMPED(1'b1)
+  ) u_invariants (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .watched_node    (watched_node),
+      .watched_ctx     (watched_ctx),
+      .watched_line    (watched_line),
+      .nodes           ({dma_node(), core_node(4'd0)}),
+      .owner_q         (owner_q),
+      .painted_q       (painted_q),
+      .tags_q          (u_bank.tags_q),
+      .tag_write_q     (u_bank.tag_write_q),
+      .tag_index_q     (u_bank.tag_index_q),
+      .tag_value_q     (u_bank.tag_value_q),
+      .rx_count_q      (u_bank.u_rx_fifo.count_q),
+      .rx_read_ptr_q   (u_bank.u_rx_fifo.read_ptr_q),
+      .rx_write_ptr_q  (u_bank.u_rx_fifo.write_ptr_q),
+      .rx_entries_q    (u_bank.u_rx_fifo.entries_q),
+      .rx_held_q       (u_bank.rx_held_q),
+      .valid_s1        (u_bank.valid_s1),
+      .keep_s1         (u_bank.keep_s1),
+      .hdr_s1          (u_bank.hdr_s1),
+      .rsp_count_q     (u_bank.u_rsp_fifo.count_q),
+      .rsp_read_ptr_q  (u_bank.u_rsp_fifo.read_ptr_q),
+      .rsp_write_ptr_q (u_bank.u_rsp_fifo.write_ptr_q),
+      .rsp_entries_q   (u_bank.u_rsp_fifo.entries_q),
+      .out_valid_q     (u_bank.out_valid_q),
+      .second_pending_q(u_bank.second_pending_q),
+      .out_flit_q      (u_bank.out_flit_q),
+      .second_data_q   (u_bank.second_data_q)
+  );
+
+  // Invariants of the network. Each plane's input FIFOs keep their count and pointers
+  // consistent and packet pairs together, a locked output has the second flit at the head of
+  // its input, and senders, FIFOs and returning credits add up to the FIFO depth.
+  localparam int unsigned REQ_ROUTE_W = $clog2(TARGETS + 1);
+  localparam int unsigned RSP_ROUTE_W = $clog2(INITIATORS + 1);
+  localparam int unsigned FLIT_W = $bits(flit_t);
+  localparam int unsigned FIFO_COUNT_W = $clog2(NOC_IN_DEPTH + 1);
+
+  for (genvar i = 0; i < INITIATORS; i++) begin : g_request_input
+    logic      [3:0][REQ_ROUTE_W-1:0] route;
+    flit_t     [3:0]                  flit;
+    logic      [3:0]                  held;
+    logic                             tail_two_start;
+    flit_hdr_t                        tail_hdr;
+
+    always_comb begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        {route[k], flit[k]} = u_noc.u_request_plane.g_input[i].u_fifo.entries_q[k];
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!second_pending_q[i]) second_hdr_q[i] <= init_req_flit[i].hdr;
-    end
+    apy_keymem_fv_queue #(
+        .ROUTE_W(REQ_ROUTE_W)
+    ) u_queue (
+        .rst_n         (rst_n),
+        .count_q       (u_noc.u_request_plane.g_input[i].u_fifo.count_q),
+        .read_ptr_q    (u_noc.u_request_plane.g_input[i].u_fifo.read_ptr_q),
+        .write_ptr_q   (u_noc.u_request_plane.g_input[i].u_fifo.write_ptr_q),
+        .route_q       (route),
+        .flit_q        (flit),
+        .held          (held),
+        .tail_two_start(tail_two_start),
+        .tail_hdr      (tail_hdr)
+    );
 
-    assign init_rsp_credit[i] = init_pop[i] && (held_q[i] != '0);
-  end
-
-  // The macros hold no data. A read of the watched line returns all ones while its owner is
-  // not the watched context and zeros otherwise, every other line reads as zeros, and the
-  // read data holds until the next read. Neither the bank nor the network looks at data, so
-  // any line data that reaches the watched initiator from a foreign line shows up as ones.
-  //
-  // Owner of the watched line, kept apart from the bank: it follows every tag update the bank
-  // decides, and a read of the line paints its data when the owner is not the watched context.
-  logic [CTX_W-1:0] owner_q;
-  logic             line_foreign;
-  logic             painted_q;
-
-  always_ff @(posedge clk) begin
-    if (u_bank.tag_write && (u_bank.ram_index == watched_line)) owner_q <= u_bank.tag_value;
-  end
-
-  always_comb begin
-    if (first_cycle_q) assume (owner_q == u_bank.tags_q[watched_line]);
-  end
-
-  assign line_foreign = (owner_q != watched_ctx);
-
-  // The bank's own view of the owner, a pending tag write included, matches. Proven at each
-  // step, this also carries the owner into the later steps of the solver.
-  always_comb begin
-    if (!first_cycle_q) begin
-      assert (owner_q == ((u_bank.tag_write_q && (u_bank.tag_index_q == watched_line)) ?
-                          u_bank.tag_value_q : u_bank.tags_q[watched_line]));
+    always_comb begin
+      if (rst_n) begin
+        assert (32'(g_initiator[i].u_requester.credits_q) +
+                32'(u_noc.u_request_plane.g_input[i].u_fifo.count_q) +
+                32'(u_noc.u_request_plane.input_credit_q[i]) == NOC_IN_DEPTH);
+        assert (tail_two_start == g_initiator[i].u_requester.second_pending_q);
+        if (g_initiator[i].u_requester.second_pending_q) begin
+          assert (g_initiator[i].u_requester.credits_q != '0);
+          assert (g_initiator[i].u_requester.second_hdr_q.dst == tail_hdr.dst);
+        end
+        for (int unsigned k = 0; k < 4; k++) begin
+          if (held[k]) assert (flit[k].hdr.src == ((i == CORES) ? dma_node() : core_node(4'(i))));
+          if (held[k] && (flit[k].hdr.src == watched_node)) assert (flit[k].hdr.ctx == watched_ctx);
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (u_bank.ram_enable && !u_bank.ram_write) begin
-      painted_q <= (u_bank.ram_index == watched_line) && line_foreign;
+  for (genvar t = 0; t < TARGETS; t++) begin : g_response_input
+    logic      [3:0][RSP_ROUTE_W-1:0] route;
+    flit_t     [3:0]                  flit;
+    logic      [3:0]                  held;
+    logic                             tail_two_start;
+    flit_hdr_t                        tail_hdr;
+
+    always_comb begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        {route[k], flit[k]} = u_noc.u_response_plane.g_input[t].u_fifo.entries_q[k];
+      end
+    end
+
+    apy_keymem_fv_queue #(
+        .ROUTE_W(RSP_ROUTE_W)
+    ) u_queue (
+        .rst_n         (rst_n),
+        .count_q       (u_noc.u_response_plane.g_input[t].u_fifo.count_q),
+        .read_ptr_q    (u_noc.u_response_plane.g_input[t].u_fifo.read_ptr_q),
+        .write_ptr_q   (u_noc.u_response_plane.g_input[t].u_fifo.write_ptr_q),
+        .route_q       (route),
+        .flit_q        (flit),
+        .held          (held),
+        .tail_two_start(tail_two_start),
+        .tail_hdr      (tail_hdr)
+    );
+
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          if (held[k] && (route[k] == RSP_ROUTE_W'(watched_initiator))) assert (flit[k].data == '0);
+        end
+        if (t == 0) begin
+          assert (32'(u_bank.u_rsp_credit.credits_q) + 32'(u_bank.out_valid_q) +
+                  32'(u_noc.u_response_plane.g_input[t].u_fifo.count_q) +
+                  32'(u_noc.u_response_plane.input_credit_q[t]) == NOC_IN_DEPTH);
+          assert (u_bank.second_pending_q == (u_bank.out_valid_q &&
+                  (u_bank.out_flit_q.hdr.ftype == FLIT_KEY_RD_DATA) && !u_bank.out_flit_q.hdr.last));
+          if (u_bank.second_pending_q) assert (u_bank.u_rsp_credit.credits_q != '0);
+          assert (tail_two_start == (u_bank.out_valid_q &&
+                  (u_bank.out_flit_q.hdr.ftype == FLIT_KEY_RD_DATA) && u_bank.out_flit_q.hdr.last));
+          if (tail_two_start) assert (tail_hdr.dst == u_bank.out_flit_q.hdr.dst);
+        end else begin
+          assert (u_noc.u_response_plane.g_input[t].u_fifo.count_q == '0);
+        end
+      end
+    end
+  end
+
+  // A locked output takes the second flit of its packet from the head of the locked input
+  for (genvar o = 0; o < TARGETS; o++) begin : g_request_lock
+    always_comb begin
+      if (rst_n && u_noc.u_request_plane.output_lock_q[o]) begin
+        assert (u_noc.u_request_plane.output_lock_index_q[o] < INITIATORS);
+        assert (u_noc.u_request_plane.head_valid[u_noc.u_request_plane.output_lock_index_q[o]]);
+        assert (u_noc.u_request_plane.head_route[u_noc.u_request_plane.output_lock_index_q[o]] ==
+                REQ_ROUTE_W'(o));
+      end
+    end
+  end
+
+  for (genvar o = 0; o < INITIATORS; o++) begin : g_response_lock
+    always_comb begin
+      if (rst_n && u_noc.u_response_plane.output_lock_q[o]) begin
+        assert (u_noc.u_response_plane.output_lock_index_q[o] < TARGETS);
+        assert (u_noc.u_response_plane.head_valid[u_noc.u_response_plane.output_lock_index_q[o]]);
+        assert (u_noc.u_response_plane.head_route[u_noc.u_response_plane.output_lock_index_q[o]] ==
+                RSP_ROUTE_W'(o));
+      end
+    end
+  end
+
+  // Requests of the watched initiator reach the bank with its context
+  always_comb begin
+    if (rst_n && u_noc.u_request_plane.output_valid_q[0]) begin
+      assert ((u_noc.u_request_plane.output_flit_q[0].hdr.src == dma_node()) ||
+              (u_noc.u_request_plane.output_flit_q[0].hdr.src == core_node(4'd0)));
+    end
+    if (rst_n && u_noc.u_request_plane.output_valid_q[0] &&
+        (u_noc.u_request_plane.output_flit_q[0].hdr.src == watched_node)) begin
+      assert (u_noc.u_request_plane.output_flit_q[0].hdr.ctx == watched_ctx);
     end
   end
 
   // No foreign data reaches the watched initiator
   always_comb begin
-    if (!first_cycle_q && init_rsp_valid[watched_initiator]) begin
+    if (rst_n && init_rsp_valid[watched_initiator]) begin
       assert (init_rsp_flit[watched_initiator].data == '0);
     end
-    cover (!first_cycle_q && init_rsp_valid[!watched_initiator] &&
+    cover (rst_n && init_rsp_valid[!watched_initiator] &&
            (init_rsp_flit[!watched_initiator].data != '0));
   end
 
