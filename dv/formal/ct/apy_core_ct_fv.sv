@@ -1,7 +1,5 @@
-// Two-copy miter of one core and one key bank. Both copies get the same public inputs and their
-// own secret data (coefficients, seeds and key lines in flit data, and the contents of the
-// scratchpad and key macros). Every handshake, valid, address and header at the outputs must
-// match cycle for cycle.
+// Two-copy miter of one core and one key bank. Every handshake, valid, address and header at the
+// outputs must match cycle for cycle.
 module apy_core_ct_fv (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -37,7 +35,6 @@ module apy_core_ct_fv (
   import apy_pkg::*;
 
   localparam int unsigned COPIES = 2;
-  localparam int unsigned LANES = 2;
 
   // Reset in the first cycle
   logic first_cycle_q = 1'b1;
@@ -48,13 +45,6 @@ module apy_core_ct_fv (
     if (first_cycle_q) assume (!rst_n);
   end
 
-  // Program beats and notices are public, scratchpad and seed data is secret
-  logic tgt_req_secret;
-
-  assign tgt_req_secret = (noc_core_tgt_req_hdr.ftype == FLIT_SPAD_WR) ||
-      (noc_core_tgt_req_hdr.ftype == FLIT_SEED_WR);
-
-  // Outputs of each copy
   logic        [COPIES-1:0] core_disp_job_ready;
   logic        [COPIES-1:0] core_disp_end_valid;
   job_end_t    [COPIES-1:0] core_disp_end;
@@ -78,74 +68,7 @@ module apy_core_ct_fv (
   logic        [COPIES-1:0] bank_key_release_busy;
   logic        [COPIES-1:0] bank_key_reset_busy;
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_copy
-    flit_t rsp_flit;
-    flit_t tgt_req_flit;
-    flit_t bank_req_flit;
-
-    assign rsp_flit = '{hdr: noc_core_rsp_hdr, data: noc_core_rsp_data[c]};
-    assign tgt_req_flit = '{
-            hdr: noc_core_tgt_req_hdr,
-            data: tgt_req_secret ? noc_core_tgt_req_secret_data[c] : noc_core_tgt_req_public_data
-        };
-    assign bank_req_flit = '{hdr: noc_bank_req_hdr, data: noc_bank_req_data[c]};
-
-    apy_core #(
-        .CORE_ID(0),
-        .LANES  (LANES)
-    ) u_core (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .disp_core_job_valid    (disp_core_job_valid),
-        .core_disp_job_ready    (core_disp_job_ready[c]),
-        .disp_core_job          (disp_core_job),
-        .core_disp_end_valid    (core_disp_end_valid[c]),
-        .disp_core_end_ready    (disp_core_end_ready),
-        .core_disp_end          (core_disp_end[c]),
-        .disp_core_abort_valid  (disp_core_abort_valid),
-        .disp_core_abort_job_id (disp_core_abort_job_id),
-        .core_disp_state        (core_disp_state[c]),
-        .core_dma_cmd_valid     (core_dma_cmd_valid[c]),
-        .dma_core_cmd_ready     (dma_core_cmd_ready),
-        .core_dma_cmd           (core_dma_cmd[c]),
-        .core_dma_seed_valid    (core_dma_seed_valid[c]),
-        .dma_core_seed_ready    (dma_core_seed_ready),
-        .core_dma_seed          (core_dma_seed[c]),
-        .core_dma_land_credit   (core_dma_land_credit[c]),
-        .core_dma_abort_valid   (core_dma_abort_valid[c]),
-        .core_dma_abort_job_id  (core_dma_abort_job_id[c]),
-        .dma_core_abort_done    (dma_core_abort_done),
-        .core_noc_req_flit      (core_noc_req_flit[c]),
-        .core_noc_req_valid     (core_noc_req_valid[c]),
-        .noc_core_req_credit    (noc_core_req_credit),
-        .noc_core_rsp_flit      (rsp_flit),
-        .noc_core_rsp_valid     (noc_core_rsp_valid),
-        .core_noc_rsp_credit    (core_noc_rsp_credit[c]),
-        .noc_core_tgt_req_flit  (tgt_req_flit),
-        .noc_core_tgt_req_valid (noc_core_tgt_req_valid),
-        .core_noc_tgt_req_credit(core_noc_tgt_req_credit[c]),
-        .core_noc_tgt_rsp_flit  (core_noc_tgt_rsp_flit[c]),
-        .core_noc_tgt_rsp_valid (core_noc_tgt_rsp_valid[c]),
-        .noc_core_tgt_rsp_credit(noc_core_tgt_rsp_credit)
-    );
-
-    apy_keymem_bank #(
-        .BANK(0)
-    ) u_bank (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .noc_bank_req_flit     (bank_req_flit),
-        .noc_bank_req_valid    (noc_bank_req_valid),
-        .bank_noc_req_credit   (bank_noc_req_credit[c]),
-        .bank_noc_rsp_flit     (bank_noc_rsp_flit[c]),
-        .bank_noc_rsp_valid    (bank_noc_rsp_valid[c]),
-        .noc_bank_rsp_credit   (noc_bank_rsp_credit),
-        .key_bank_release_start(key_bank_release_start),
-        .key_bank_release_ctx  (key_bank_release_ctx),
-        .bank_key_release_busy (bank_key_release_busy[c]),
-        .bank_key_reset_busy   (bank_key_reset_busy[c])
-    );
-  end
+  apy_core_ct_pair u_pair (.*);
 
   // Public outputs match: every valid, ready and credit always, and what travels with a valid
   // whenever it is asserted
@@ -177,5 +100,31 @@ module apy_core_ct_fv (
       assert (bank_key_reset_busy[0] == bank_key_reset_busy[1]);
     end
   end
+
+`ifdef APY_FV_LANDING
+  // Landing FIFO of the mover. Its rows and output registers hold program beats and notices,
+  // whose data is public, in the same bits as secret beats, so the two copies agree on a row
+  // only where its header says the data is public. We state that as an invariant, because
+  // the induction that proves the copies equal flop by flop cannot find it alone.
+  function automatic flit_t public_part(input flit_t flit);
+    public_part = flit;
+    if ((flit.hdr.ftype == FLIT_SPAD_WR) || (flit.hdr.ftype == FLIT_SEED_WR)) public_part.data = '0;
+  endfunction
+
+  localparam int unsigned LANDING_ROWS = CORE_TGT_RX_DEPTH;
+
+  always_comb begin
+    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.out_q) ==
+            public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.out_q));
+    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.next_q) ==
+            public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.next_q));
+    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.ram_read_data[$bits(flit_t)-1:0])
+            == public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.ram_read_data[$bits(flit_t)-1:0]));
+    for (int unsigned r = 0; r < LANDING_ROWS; r++) begin
+      assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.u_ram.g_stored.rows_q[r][$bits(flit_t)-1:0])
+              == public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.u_ram.g_stored.rows_q[r][$bits(flit_t)-1:0]));
+    end
+  end
+`endif
 
 endmodule

@@ -20,7 +20,7 @@ core: abc bmc3
 # and the multiplier products among them, is free and free per copy.
 exec: read_slang -y rtl apy_mont_mul_free.sv apy_exec_ct_fv.sv --top apy_exec_ct_fv
 bank: read_slang -y rtl apy_ram_1rw_free.sv apy_bank_ct_fv.sv --top apy_bank_ct_fv
-core: read_slang -y rtl apy_mont_mul_free.sv apy_ram_1r1w_free.sv apy_ram_1rw_free.sv apy_core_ct_fv.sv --top apy_core_ct_fv
+core: read_slang -y rtl apy_mont_mul_free.sv apy_ram_1r1w_free.sv apy_ram_1rw_free.sv apy_core_ct_pair.sv apy_core_ct_fv.sv --top apy_core_ct_fv
 setundef -anyseq
 exec: prep -top apy_exec_ct_fv
 bank: prep -top apy_bank_ct_fv
@@ -34,6 +34,7 @@ rtl ../../../rtl
 apy_mont_mul_free.sv
 apy_ram_1r1w_free.sv
 apy_ram_1rw_free.sv
+apy_core_ct_pair.sv
 apy_core_ct_fv.sv
 apy_exec_ct_fv.sv
 apy_bank_ct_fv.sv

@@ -24,7 +24,6 @@ module tb_core_ct;
   flit_hdr_t                       tgt_hdr;
   logic        [     255:0]        tgt_public_data;
   logic                            tgt_valid;
-  logic                            tgt_secret;
   logic                            req_credit;
   logic                            rsp_credit;
   flit_hdr_t                       bank_hdr;
@@ -61,71 +60,57 @@ module tb_core_ct;
   logic        [COPIES-1:0]        bank_key_release_busy;
   logic        [COPIES-1:0]        bank_key_reset_busy;
 
-  for (genvar c = 0; c < COPIES; c++) begin : g_copy
-    flit_t tgt_flit;
-    flit_t bank_flit;
-    flit_t rsp_flit;
-
-    assign tgt_flit  = '{hdr: tgt_hdr, data: tgt_secret ? tgt_secret_data[c] : tgt_public_data};
-    assign bank_flit = '{hdr: bank_hdr, data: bank_secret_data[c]};
-    assign rsp_flit  = '0;
-
-    apy_core #(
-        .CORE_ID(0),
-        .LANES  (LANES)
-    ) u_core (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .disp_core_job_valid    (job_valid),
-        .core_disp_job_ready    (core_disp_job_ready[c]),
-        .disp_core_job          (job),
-        .core_disp_end_valid    (core_disp_end_valid[c]),
-        .disp_core_end_ready    (end_ready),
-        .core_disp_end          (core_disp_end[c]),
-        .disp_core_abort_valid  (1'b0),
-        .disp_core_abort_job_id (1'b0),
-        .core_disp_state        (core_disp_state[c]),
-        .core_dma_cmd_valid     (core_dma_cmd_valid[c]),
-        .dma_core_cmd_ready     (cmd_ready),
-        .core_dma_cmd           (core_dma_cmd[c]),
-        .core_dma_seed_valid    (core_dma_seed_valid[c]),
-        .dma_core_seed_ready    (seed_ready),
-        .core_dma_seed          (core_dma_seed[c]),
-        .core_dma_land_credit   (core_dma_land_credit[c]),
-        .core_dma_abort_valid   (core_dma_abort_valid[c]),
-        .core_dma_abort_job_id  (core_dma_abort_job_id[c]),
-        .dma_core_abort_done    (abort_done),
-        .core_noc_req_flit      (core_noc_req_flit[c]),
-        .core_noc_req_valid     (core_noc_req_valid[c]),
-        .noc_core_req_credit    (req_credit),
-        .noc_core_rsp_flit      (rsp_flit),
-        .noc_core_rsp_valid     (1'b0),
-        .core_noc_rsp_credit    (core_noc_rsp_credit[c]),
-        .noc_core_tgt_req_flit  (tgt_flit),
-        .noc_core_tgt_req_valid (tgt_valid),
-        .core_noc_tgt_req_credit(core_noc_tgt_req_credit[c]),
-        .core_noc_tgt_rsp_flit  (core_noc_tgt_rsp_flit[c]),
-        .core_noc_tgt_rsp_valid (core_noc_tgt_rsp_valid[c]),
-        .noc_core_tgt_rsp_credit(rsp_credit)
-    );
-
-    apy_keymem_bank #(
-        .BANK(0)
-    ) u_bank (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .noc_bank_req_flit     (bank_flit),
-        .noc_bank_req_valid    (bank_valid),
-        .bank_noc_req_credit   (bank_noc_req_credit[c]),
-        .bank_noc_rsp_flit     (bank_noc_rsp_flit[c]),
-        .bank_noc_rsp_valid    (bank_noc_rsp_valid[c]),
-        .noc_bank_rsp_credit   (bank_rsp_credit),
-        .key_bank_release_start(release_start),
-        .key_bank_release_ctx  (release_ctx),
-        .bank_key_release_busy (bank_key_release_busy[c]),
-        .bank_key_reset_busy   (bank_key_reset_busy[c])
-    );
-  end
+  apy_core_ct_pair #(
+      .LANES(LANES)
+  ) u_pair (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .disp_core_job_valid         (job_valid),
+      .disp_core_job               (job),
+      .disp_core_end_ready         (end_ready),
+      .disp_core_abort_valid       (1'b0),
+      .disp_core_abort_job_id      (1'b0),
+      .dma_core_cmd_ready          (cmd_ready),
+      .dma_core_seed_ready         (seed_ready),
+      .dma_core_abort_done         (abort_done),
+      .noc_core_req_credit         (req_credit),
+      .noc_core_rsp_hdr            ('0),
+      .noc_core_rsp_valid          (1'b0),
+      .noc_core_tgt_req_hdr        (tgt_hdr),
+      .noc_core_tgt_req_public_data(tgt_public_data),
+      .noc_core_tgt_req_valid      (tgt_valid),
+      .noc_core_tgt_rsp_credit     (rsp_credit),
+      .noc_core_rsp_data           ('0),
+      .noc_core_tgt_req_secret_data(tgt_secret_data),
+      .noc_bank_req_hdr            (bank_hdr),
+      .noc_bank_req_valid          (bank_valid),
+      .noc_bank_rsp_credit         (bank_rsp_credit),
+      .key_bank_release_start      (release_start),
+      .key_bank_release_ctx        (release_ctx),
+      .noc_bank_req_data           (bank_secret_data),
+      .core_disp_job_ready         (core_disp_job_ready),
+      .core_disp_end_valid         (core_disp_end_valid),
+      .core_disp_end               (core_disp_end),
+      .core_disp_state             (core_disp_state),
+      .core_dma_cmd_valid          (core_dma_cmd_valid),
+      .core_dma_cmd                (core_dma_cmd),
+      .core_dma_seed_valid         (core_dma_seed_valid),
+      .core_dma_seed               (core_dma_seed),
+      .core_dma_land_credit        (core_dma_land_credit),
+      .core_dma_abort_valid        (core_dma_abort_valid),
+      .core_dma_abort_job_id       (core_dma_abort_job_id),
+      .core_noc_req_flit           (core_noc_req_flit),
+      .core_noc_req_valid          (core_noc_req_valid),
+      .core_noc_rsp_credit         (core_noc_rsp_credit),
+      .core_noc_tgt_req_credit     (core_noc_tgt_req_credit),
+      .core_noc_tgt_rsp_flit       (core_noc_tgt_rsp_flit),
+      .core_noc_tgt_rsp_valid      (core_noc_tgt_rsp_valid),
+      .bank_noc_req_credit         (bank_noc_req_credit),
+      .bank_noc_rsp_flit           (bank_noc_rsp_flit),
+      .bank_noc_rsp_valid          (bank_noc_rsp_valid),
+      .bank_key_release_busy       (bank_key_release_busy),
+      .bank_key_reset_busy         (bank_key_reset_busy)
+  );
 
   apy_core_ct_sva u_ct_sva (.*);
 
@@ -178,7 +163,6 @@ module tb_core_ct;
   task automatic drive_cycle();
     tgt_valid = 1'b0;
     tgt_hdr = '0;
-    tgt_secret = 1'b0;
     tgt_public_data = '0;
     if (core_dma_land_credit[0]) landing_credits++;
     if (!current_valid && (pending.size() != 0)) begin
@@ -202,14 +186,8 @@ module tb_core_ct;
             tgt_hdr.ftype   = FLIT_PROG_WR;
             tgt_public_data = program_beat();
           end
-          DMA_SEED: begin
-            tgt_hdr.ftype = FLIT_SEED_WR;
-            tgt_secret = 1'b1;
-          end
-          default: begin
-            tgt_hdr.ftype = FLIT_SPAD_WR;
-            tgt_secret = 1'b1;
-          end
+          DMA_SEED: tgt_hdr.ftype = FLIT_SEED_WR;
+          default:  tgt_hdr.ftype = FLIT_SPAD_WR;
         endcase
         current_beat++;
       end else begin
