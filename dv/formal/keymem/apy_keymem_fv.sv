@@ -303,8 +303,8 @@ module apy_keymem_fv (
           assert (32'(u_bank.u_rsp_credit.credits_q) + 32'(u_bank.out_valid_q) +
                   32'(u_noc.u_response_plane.g_input[t].u_fifo.count_q) +
                   32'(u_noc.u_response_plane.input_credit_q[t]) == NOC_IN_DEPTH);
-          assert (u_bank.second_pending_q == (u_bank.out_valid_q &&
-                  (u_bank.out_flit_q.hdr.ftype == FLIT_KEY_RD_DATA) && !u_bank.out_flit_q.hdr.last));
+          assert (u_bank.second_pending_q == (u_bank.out_valid_q && !u_bank.out_flit_q.hdr.last &&
+                                              (u_bank.out_flit_q.hdr.ftype == FLIT_KEY_RD_DATA)));
           if (u_bank.second_pending_q) assert (u_bank.u_rsp_credit.credits_q != '0);
           assert (tail_two_start == (u_bank.out_valid_q &&
                   (u_bank.out_flit_q.hdr.ftype == FLIT_KEY_RD_DATA) && u_bank.out_flit_q.hdr.last));

@@ -4,45 +4,46 @@ module apy_keymem_fv_invariants #(
     // requests come only from the nodes given, as the network stamps them
     parameter bit STAMPED = 1'b0
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input apy_pkg::node_t                                 watched_node,
-    input logic               [apy_pkg::CTX_W-1:0]        watched_ctx,
-    input logic               [               7:0]        watched_line,
-    input apy_pkg::node_t     [               1:0]        nodes,
-    input logic               [apy_pkg::CTX_W-1:0]        owner_q,
-    input logic                                           painted_q,
+    input logic clk,
+    input logic rst_n,
+    input apy_pkg::node_t watched_node,
+    input logic [apy_pkg::CTX_W-1:0] watched_ctx,
+    input logic [7:0] watched_line,
+    input apy_pkg::node_t [1:0] nodes,
+    input logic [apy_pkg::CTX_W-1:0] owner_q,
+    input logic painted_q,
     // tags
-    input logic               [             255:0][apy_pkg::CTX_W-1:0] tags_q,
-    input logic                                           tag_write_q,
-    input logic               [               7:0]        tag_index_q,
-    input logic               [apy_pkg::CTX_W-1:0]        tag_value_q,
+    input logic [255:0][apy_pkg::CTX_W-1:0] tags_q,
+    input logic tag_write_q,
+    input logic [7:0] tag_index_q,
+    input logic [apy_pkg::CTX_W-1:0] tag_value_q,
     // receive FIFO
-    input logic               [               2:0]        rx_count_q,
-    input logic               [               1:0]        rx_read_ptr_q,
-    input logic               [               1:0]        rx_write_ptr_q,
-    input logic               [$bits(apy_pkg::flit_t)-1:0] rx_entries_q[4],
-    input logic                                           rx_held_q,
+    input logic [2:0] rx_count_q,
+    input logic [1:0] rx_read_ptr_q,
+    input logic [1:0] rx_write_ptr_q,
+    input logic [$bits(apy_pkg::flit_t)-1:0] rx_entries_q[4],
+    input logic rx_held_q,
     // mask stage
-    input logic                                           valid_s1,
-    input logic                                           keep_s1,
-    input apy_pkg::flit_hdr_t                             hdr_s1,
+    input logic valid_s1,
+    input logic keep_s1,
+    input apy_pkg::flit_hdr_t hdr_s1,
     // response queue
-    input logic               [               1:0]        rsp_count_q,
-    input logic                                           rsp_read_ptr_q,
-    input logic                                           rsp_write_ptr_q,
-    input logic               [$bits(apy_pkg::flit_hdr_t)+apy_pkg::LINE_W-1:0] rsp_entries_q[2],
+    input logic [1:0] rsp_count_q,
+    input logic rsp_read_ptr_q,
+    input logic rsp_write_ptr_q,
+    input logic [$bits(apy_pkg::flit_hdr_t)+apy_pkg::LINE_W-1:0] rsp_entries_q[2],
     // output register
-    input logic                                           out_valid_q,
-    input logic                                           second_pending_q,
-    input apy_pkg::flit_t                                 out_flit_q,
-    input logic               [             255:0]        second_data_q
+    input logic out_valid_q,
+    input logic second_pending_q,
+    input apy_pkg::flit_t out_flit_q,
+    input logic [255:0] second_data_q
 );
 
   import apy_pkg::*;
 
   function automatic logic response_ok(input flit_hdr_t hdr);
-    return ((hdr.ftype == FLIT_KEY_RD_DATA) && !hdr.last) || ((hdr.ftype == FLIT_KEY_WR_ACK) && hdr.last);
+    return ((hdr.ftype == FLIT_KEY_RD_DATA) && !hdr.last) ||
+        ((hdr.ftype == FLIT_KEY_WR_ACK) && hdr.last);
   endfunction
 
   function automatic logic known(input node_t node);
@@ -57,7 +58,11 @@ module apy_keymem_fv_invariants #(
 
   // Headers and data of the FIFO entries
   always_comb begin
-    for (int unsigned k = 0; k < 4; k++) rx_hdr_q[k] = flit_t'(rx_entries_q[k]).hdr;
+    for (int unsigned k = 0; k < 4; k++) begin
+      flit_t flit;
+      flit = flit_t'(rx_entries_q[k]);
+      rx_hdr_q[k] = flit.hdr;
+    end
     for (int unsigned k = 0; k < 2; k++) begin
       {rsp_hdr_q[k], rsp_data_q[k]} = rsp_entries_q[k];
     end
@@ -104,11 +109,15 @@ module apy_keymem_fv_invariants #(
 
       // Requests of the watched node carry its context, and so do its responses
       for (int unsigned k = 0; k < 4; k++) begin
-        if (rx_held[k] && (rx_hdr_q[k].src == watched_node)) assert (rx_hdr_q[k].ctx == watched_ctx);
+        if (rx_held[k] && (rx_hdr_q[k].src == watched_node)) begin
+          assert (rx_hdr_q[k].ctx == watched_ctx);
+        end
       end
       if (valid_s1 && (hdr_s1.dst == watched_node)) assert (hdr_s1.ctx == watched_ctx);
       for (int unsigned k = 0; k < 2; k++) begin
-        if (rsp_held[k] && (rsp_hdr_q[k].dst == watched_node)) assert (rsp_hdr_q[k].ctx == watched_ctx);
+        if (rsp_held[k] && (rsp_hdr_q[k].dst == watched_node)) begin
+          assert (rsp_hdr_q[k].ctx == watched_ctx);
+        end
       end
       if ((out_valid_q || second_pending_q) && (out_flit_q.hdr.dst == watched_node)) begin
         assert (out_flit_q.hdr.ctx == watched_ctx);

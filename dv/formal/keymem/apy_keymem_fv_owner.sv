@@ -1,17 +1,17 @@
 // Owner of the watched key line and the paint of its reads, kept apart from the bank
 module apy_keymem_fv_owner (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic               [             7:0] watched_line,
-    input  logic               [apy_pkg::CTX_W-1:0] watched_ctx,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic [               7:0] watched_line,
+    input  logic [apy_pkg::CTX_W-1:0] watched_ctx,
     // tag update the bank decides in its access cycle
-    input  logic                                tag_write,
-    input  logic               [apy_pkg::CTX_W-1:0] tag_value,
+    input  logic                      tag_write,
+    input  logic [apy_pkg::CTX_W-1:0] tag_value,
     // macro access
-    input  logic                                ram_read,
-    input  logic               [             7:0] ram_index,
-    output logic               [apy_pkg::CTX_W-1:0] owner_q,
-    output logic                                painted_q
+    input  logic                      ram_read,
+    input  logic [               7:0] ram_index,
+    output logic [apy_pkg::CTX_W-1:0] owner_q,
+    output logic                      painted_q
 );
 
   import apy_pkg::*;

@@ -3,16 +3,16 @@ module apy_keymem_fv_requester #(
     parameter int unsigned CREDITS = 4,
     parameter int unsigned HELD    = 4
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      send,
-    input  apy_pkg::flit_hdr_t        hdr,
-    output apy_pkg::flit_t            req_flit,
-    output logic                      req_valid,
-    input  logic                      req_credit,
-    input  logic                      rsp_valid,
-    input  logic                      pop,
-    output logic                      rsp_credit
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               send,
+    input  apy_pkg::flit_hdr_t hdr,
+    output apy_pkg::flit_t     req_flit,
+    output logic               req_valid,
+    input  logic               req_credit,
+    input  logic               rsp_valid,
+    input  logic               pop,
+    output logic               rsp_credit
 );
 
   import apy_pkg::*;

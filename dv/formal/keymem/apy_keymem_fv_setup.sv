@@ -2,16 +2,16 @@
 module apy_keymem_fv_setup #(
     parameter int unsigned WIDTH = 8
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic               [WIDTH-1:0] choice,
-    input  logic [apy_pkg::CTX_W-1:0]      watched_ctx,
-    input  logic                           release_start,
-    input  logic [apy_pkg::CTX_W-1:0]      release_ctx,
-    input  logic                           release_busy,
-    input  logic                           reset_busy,
-    output logic                           bank_release_start,
-    output logic [apy_pkg::CTX_W-1:0]      bank_release_ctx
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic [         WIDTH-1:0] choice,
+    input  logic [apy_pkg::CTX_W-1:0] watched_ctx,
+    input  logic                      release_start,
+    input  logic [apy_pkg::CTX_W-1:0] release_ctx,
+    input  logic                      release_busy,
+    input  logic                      reset_busy,
+    output logic                      bank_release_start,
+    output logic [apy_pkg::CTX_W-1:0] bank_release_ctx
 );
 
   logic             first_cycle_q = 1'b1;
