@@ -14,7 +14,12 @@ ends without an answer, or when a simulation ends without its PASS line.
 
 A ``.sby`` file names only its harness and the proof models that stand in for
 RTL modules. Every other module is read from ``rtl`` by its name, so a unit
-that is split into new files needs no change to the proofs.
+that is split into new files needs no change to the proofs. Harness code that
+two checks need is written once. The constant-time harness and its
+simulation testbench take both copies of the core and key bank from
+``apy_core_ct_pair``, and the two key isolation harnesses share their
+requesters, reset and symbolic choices, owner model and bank invariants
+(``apy_keymem_fv_*``).
 
 The solvers take immediate assertions and a clocked ``assert property`` of
 one expression only, so the harnesses write their properties that way. The
@@ -61,8 +66,7 @@ key macros. These macros are replaced by models that hold nothing and read
 back any value, each copy its own, and the Montgomery multipliers by their
 valid pipeline with a free product, since the product is data only. The RAM of
 the mover's landing FIFO keeps its rows, because they hold public headers
-beside secret data. Every valid,
-ready and credit output must match always, and every header, address,
+beside secret data. Every valid, ready and credit output must match always, and every header, address,
 command and job-end record that travels with a valid whenever it is asserted.
 Both copies power up alike (``zinit -all``) and every unknown value is free
 per copy (``setundef -anyseq``), so only secrets tell the copies apart. The
@@ -84,16 +88,29 @@ violations included.
    * - ``core``
      - ``apy_core`` at ``LANES = 2`` with its sequencer, compute pipeline,
        scratchpad ports, mover and key port, and ``apy_keymem_bank``
-     - bounded, depth 9 from reset
+     - unbounded
 
-The unbounded tasks run ABC's signal correspondence, which proves by
-induction that the control flops of the two copies hold equal values, and
-then PDR on what is left, which for a data-oblivious unit is nothing. The
-whole core does not reduce this way. Its target-port FIFO holds program beats
-and secret scratchpad beats in the same entries, so its entries are equal only
-for program beats and no flop-by-flop correspondence exists. The core miter
-is therefore bounded, and the simulation miter below runs it through whole
-jobs.
+Every task runs ABC's signal correspondence, which proves by induction which
+signals of the two copies hold equal values, and then PDR on what is left,
+which for a data-oblivious unit is nothing. The core needs one invariant
+beyond this. The landing FIFO of its mover holds program beats and notices,
+whose data is public, in the same bits as secret scratchpad and seed beats,
+so the copies agree on an entry's data only where its header says the data is
+public. Signal correspondence pairs whole signals only, so the harness
+asserts the public part equal for every row of the FIFO's RAM, its read
+register and its two output registers (``public_part`` in
+``apy_core_ct_fv``). Signal correspondence
+proves these assertions along with the flop pairs, and with them every output
+of the miter.
+
+The proofs leave these to the simulation miter below and to the top-level
+``ct_a`` and ``ct_b`` pair:
+
+- the real Montgomery multiplier and the real RAM models, which the proofs
+  replace (the multiplier's latency has its own proof),
+- builds with more lanes, and the dispatcher, DMA and network around a core,
+- whole jobs from descriptor to completion on the manager port, which only
+  the top-level pair compares.
 
 Key isolation
 -------------
@@ -103,8 +120,9 @@ One key bank sits behind the network of a single core (``apy_noc`` with
 context ``C`` (not zero) and one line ``L`` of the bank are chosen freely and
 held. Requests from the chosen initiator carry ``C``, as a core's requests carry
 the context of its job. Every other request field is free, within the credit
-rule and with the two flits of a line write back to back, and release sweeps
-start at any time.
+rule and with the two flits of a line write back to back. Release sweeps start
+at any time, and so does a reset of the network and the bank together. The
+first cycle is a reset, so the proof starts with the reset sweep.
 
 Neither the bank nor the network looks at data, which lets the proof paint
 data instead of storing it. The macros are replaced by a model whose read
@@ -112,18 +130,57 @@ returns all ones when the line read is ``L`` and its owner at the access is
 not ``C``, and zeros otherwise. The owner is kept by the harness from the tag
 updates the bank decides, not read from the bank's tag flops, so a stale tag
 in the bank's compare shows as a failure. The property is that every response
-flit delivered to the chosen initiator carries only zeros. A cover shows
-painted data reaching the other initiator.
+flit delivered to the chosen initiator carries only zeros.
 
-The reset sweep of a bank takes 256 cycles, beyond the reach of a bounded
-run, so the bank starts where that sweep has ended, with every line tagged
-freely. Every such tagging can be reached by writes after the sweep. Task
-``bmc`` checks the bank behind the network to depth 8, which covers a read
-from request to delivery (seven cycles at the least) with the requests and
-sweeps that can precede it. Task ``bank`` checks the bank alone to depth 11,
-with the network's stamping of the source taken as given, for line 5 only.
-There a symbolic line costs the solver more than the depth is worth, and the
-bank treats every line alike.
+The proofs are unbounded, by k-induction. A property about one response is not
+inductive alone, because an arbitrary state can hold painted data anywhere in
+the pipeline, so the harness states where painted data may be and proves each
+of these statements as an assertion of its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Where it holds
+   * - the harness's owner of ``L`` equals the bank's view of it, a pending
+       tag write included
+     - tag flops
+   * - count and pointers agree, and a held request of the chosen initiator
+       carries ``C``
+     - receive FIFO of the bank
+   * - requests and responses name one of the two initiators (network proof
+       only)
+     - receive FIFO, mask stage, response queue and output register
+   * - a response is a read response of two flits or a write
+       acknowledgement, a kept read carries a read response, and a kept read of
+       context ``C`` has no paint
+     - mask stage
+   * - a response to the chosen initiator carries ``C``, and a response of
+       context ``C`` carries zeros
+     - response queue and output register, the second half included
+   * - requests hold the source the network stamped, the second flit of a
+       packet sits right behind its first on the same route, and the
+       sender's credits, the FIFO and the returning credit add up to the FIFO
+       depth
+     - input FIFOs of both network planes
+   * - a locked output has the second flit of its packet at the head of the
+       locked input
+     - outputs of both network planes
+   * - a response routed to the chosen initiator carries zeros
+     - input FIFOs of the response plane
+
+The bank's invariants sit in one module (``apy_keymem_fv_invariants``) that
+both harnesses use, and the network's are in the network harness. Task
+``bank`` proves the bank alone, where the source of a request is free and the
+network's stamping is taken as given, and every invariant there is
+1-inductive. Task ``network`` proves the bank behind the network, where the
+lock of a two-flit packet needs two steps. Both hold from reset for all time,
+for a symbolic line.
+
+Task ``cover`` shows that painted data can reach the other initiator, which
+means the painting is live. It starts the bank where its reset sweep has
+ended, with every line free, because the sweep of 256 cycles is beyond the
+reach of a cover run from reset. The proofs do not need that start.
 
 Network
 -------
@@ -182,14 +239,13 @@ network checker below counts the same way in every top-level simulation.
 Results
 -------
 
-The figures below come from one run of ``make formal`` on an eight-core
-machine with little other load. ``run.sh`` runs up to one task per core at
-once (``FORMAL_JOBS`` sets another number) and reports each task's wall time
-and processor time. The proofs took 19 minutes of processor time and the
-whole target four and a half minutes, so about ten minutes can be expected on
-two cores. On a machine shared with other work the wall times grow, and there
-the ``core`` task has come close to its limit of 20 minutes. Each task's limit
-is set in its ``.sby`` file.
+The figures below come from one run of ``make formal`` with two tasks at once
+(``FORMAL_JOBS=2``) on an eight-core machine shared with other work.
+``run.sh`` runs up to one task per core at once unless ``FORMAL_JOBS`` says
+otherwise, and reports each task's wall time and processor time. The proofs
+took 26 minutes of processor time, and the whole target took 23 minutes,
+nearly all of it the ``core`` task, which runs alone for most of that time.
+More cores do not shorten it. Each task's limit is set in its ``.sby`` file.
 
 .. list-table::
    :header-rows: 1
@@ -204,124 +260,126 @@ is set in its ``.sby`` file.
      - pass
      - 10, complete
      - smtbmc, Yices
-     - 37 s
-     - 27 s
+     - 9 s
+     - 8 s
    * - Montgomery, ``cancel``
      - pass
      - combinational
      - smtbmc, Bitwuzla
-     - 53 s
-     - 36 s
+     - 14 s
+     - 12 s
    * - Montgomery, ``result``
      - pass
      - combinational
      - smtbmc, Yices
-     - 2 s
-     - 2 s
+     - 1 s
+     - 0 s
    * - constant time, ``exec``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 32 s
-     - 25 s
+     - 13 s
+     - 8 s
    * - constant time, ``bank``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 111 s
-     - 83 s
+     - 24 s
+     - 19 s
    * - constant time, ``core``
      - pass
-     - 9
-     - ABC bmc3
-     - 181 s
-     - 177 s
-   * - key isolation, ``bmc``
-     - pass
-     - 8
-     - smtbmc, Yices
-     - 84 s
-     - 60 s
+     - unbounded
+     - ABC scorr and pdr
+     - 1,328 s
+     - 1,311 s
    * - key isolation, ``bank``
      - pass
-     - 11
+     - unbounded (k-induction, 1)
+     - smtbmc, Boolector
+     - 18 s
+     - 14 s
+   * - key isolation, ``network``
+     - pass
+     - unbounded (k-induction, 2)
      - smtbmc, Yices
-     - 101 s
-     - 71 s
+     - 24 s
+     - 21 s
    * - key isolation, ``cover``
-     - reached at step 7
-     - 8
+     - reached at step 9
+     - 12
      - smtbmc, Yices
-     - 57 s
-     - 43 s
+     - 21 s
+     - 17 s
    * - network, ``credits``
      - pass
      - unbounded (k-induction, 4)
      - smtbmc, Yices
-     - 3 s
-     - 2 s
+     - 1 s
+     - 0 s
    * - network, ``fifo``
      - pass
      - unbounded
      - ABC pdr
-     - 3 s
      - 2 s
+     - 0 s
    * - network, ``order``
      - pass
      - unbounded
      - ABC pdr
-     - 149 s
-     - 125 s
+     - 49 s
+     - 48 s
    * - network, ``sent``
      - pass
      - unbounded
      - ABC pdr
-     - 199 s
-     - 176 s
+     - 39 s
+     - 38 s
    * - network, ``route``
      - pass
      - unbounded
      - ABC pdr
-     - 110 s
-     - 94 s
+     - 34 s
+     - 34 s
    * - network, ``packets``
      - pass
      - unbounded
      - ABC pdr
-     - 129 s
-     - 115 s
+     - 32 s
+     - 32 s
    * - network, ``bound``
      - pass
      - unbounded
      - ABC pdr
-     - 62 s
-     - 54 s
+     - 18 s
+     - 18 s
    * - network, ``cover``
      - reached
      - 16
      - smtbmc, Yices
-     - 4 s
-     - 3 s
+     - under 1 s
+     - under 1 s
    * - constant time, simulator
      - pass
      - 6,000 cycles, 4 jobs
      -
-     - 1 s
+     - under 1 s
      -
    * - constant time, Verilator
      - pass
      - 6,000 cycles, 4 jobs
      -
-     - 26 s with its build
+     - 14 s with its build
      -
 
-Most of the time of the ``core`` task goes into reading the two copies of the
-core and turning them into gates, and the solver itself needs under half a
-minute. The bounded tasks say nothing past their depth, and the core miter in
-particular reaches only the start of a job. The key isolation proofs start
-after the reset sweep. The network proof covers the plane, not the routing and
-source stamping of ``apy_noc``, which the key isolation proof exercises at one
-core.
+Every proof holds for all time. The Montgomery ``pipeline`` task is complete
+at its depth, ``cancel`` and ``result`` are combinational, and the others are
+unbounded and start from reset. The key isolation proofs name the
+bank's tag, FIFO, mask-stage and output registers and the network planes'
+input FIFOs, locks and output registers, and the constant-time proof names
+the rows and output registers of the mover's landing FIFO, so a change to
+those units may need the invariants restated. The network proof covers the
+plane, not the routing and source stamping of ``apy_noc``, which the key
+isolation proof exercises at one core.
 
 Checkers in simulation
 ----------------------

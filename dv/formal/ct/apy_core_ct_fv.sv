@@ -101,30 +101,41 @@ module apy_core_ct_fv (
     end
   end
 
-`ifdef APY_FV_LANDING
   // Landing FIFO of the mover. Its rows and output registers hold program beats and notices,
-  // whose data is public, in the same bits as secret beats, so the two copies agree on a row
-  // only where its header says the data is public. We state that as an invariant, because
-  // the induction that proves the copies equal flop by flop cannot find it alone.
+  // whose data is public, in the same bits as secret beats, so the copies agree on a row only
+  // in its public part. We assert that part equal, because signal correspondence only pairs
+  // whole signals and would otherwise lose every row.
   function automatic flit_t public_part(input flit_t flit);
     public_part = flit;
     if ((flit.hdr.ftype == FLIT_SPAD_WR) || (flit.hdr.ftype == FLIT_SEED_WR)) public_part.data = '0;
   endfunction
 
+  localparam int unsigned FLIT_W = $bits(flit_t);
   localparam int unsigned LANDING_ROWS = CORE_TGT_RX_DEPTH;
 
-  always_comb begin
-    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.out_q) ==
-            public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.out_q));
-    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.next_q) ==
-            public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.next_q));
-    assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.ram_read_data[$bits(flit_t)-1:0])
-            == public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.ram_read_data[$bits(flit_t)-1:0]));
-    for (int unsigned r = 0; r < LANDING_ROWS; r++) begin
-      assert (public_part(u_pair.g_copy[0].u_core.u_mover.u_rx_fifo.u_ram.g_stored.rows_q[r][$bits(flit_t)-1:0])
-              == public_part(u_pair.g_copy[1].u_core.u_mover.u_rx_fifo.u_ram.g_stored.rows_q[r][$bits(flit_t)-1:0]));
+  flit_t [COPIES-1:0]                   landing_out;
+  flit_t [COPIES-1:0]                   landing_next;
+  flit_t [COPIES-1:0]                   landing_read;
+  flit_t [COPIES-1:0][LANDING_ROWS-1:0] landing_rows;
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_landing
+    assign landing_out[c]  = u_pair.g_copy[c].u_core.u_mover.u_rx_fifo.out_q;
+    assign landing_next[c] = u_pair.g_copy[c].u_core.u_mover.u_rx_fifo.next_q;
+    assign landing_read[c] = u_pair.g_copy[c].u_core.u_mover.u_rx_fifo.ram_read_data[FLIT_W-1:0];
+
+    for (genvar r = 0; r < LANDING_ROWS; r++) begin : g_row
+      assign landing_rows[c][r] =
+          u_pair.g_copy[c].u_core.u_mover.u_rx_fifo.u_ram.g_stored.rows_q[r][FLIT_W-1:0];
     end
   end
-`endif
+
+  always_comb begin
+    assert (public_part(landing_out[0]) == public_part(landing_out[1]));
+    assert (public_part(landing_next[0]) == public_part(landing_next[1]));
+    assert (public_part(landing_read[0]) == public_part(landing_read[1]));
+    for (int unsigned r = 0; r < LANDING_ROWS; r++) begin
+      assert (public_part(landing_rows[0][r]) == public_part(landing_rows[1][r]));
+    end
+  end
 
 endmodule

@@ -4,16 +4,12 @@ bank
 core
 
 [options]
-exec: mode prove
-bank: mode prove
-core: mode bmc
-core: depth 9
-timeout 1200
+mode prove
+~core: timeout 1200
+core: timeout 3600
 
 [engines]
-exec: abc scorr; pdr
-bank: abc scorr; pdr
-core: abc bmc3
+abc scorr; pdr
 
 [script]
 # Units not named here are found by module name in rtl. Every unknown value, the macro read data
