@@ -56,7 +56,7 @@ Checks
      - ``dv/unit/fifo_ram``
      - ``make test`` (simulator and Verilator)
    * - Montgomery reducer, constant-time miter, tag isolation, network order
-       and progress (*Formal proofs*)
+       and progress, each unbounded or complete (*Formal proofs*)
      - ``dv/formal``
      - ``make formal``
 
