@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD       ?= build
 VENV        := $(BUILD)/venv
@@ -23,7 +24,7 @@ RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,mu
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-.PHONY: all lint test elab model mutants mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
+.PHONY: all lint test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
 
 all: lint test elab
 
@@ -39,7 +40,7 @@ lint:
 	@for build in $(LINT_BUILDS); do \
 	  cores=$${build%%:*}; lanes=$${build##*:}; \
 	  echo "lint CORES=$$cores LANES=$$lanes"; \
-	  verilator --lint-only -Wall -Wno-UNUSEDPARAM -f rtl/apy.f --top-module apy_top \
+	  verilator --lint-only -Wall -f rtl/apy.f --top-module apy_top \
 	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
 	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
 	done

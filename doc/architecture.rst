@@ -37,10 +37,11 @@ A job from start to end
 
 The host writes descriptors into a ring and bumps ``SQ_TAIL``. The dispatcher
 serves rings round-robin and reads a descriptor through the DMA's control
-port as soon as the ring's fetched but unfinished jobs are fewer than its free
-completion entries, so a completion entry is always waiting for every job it
-holds. It checks the descriptor, stamps it with the ring's context and keeps
-it in a four-entry buffer until a core can take it. A job goes to an idle
+port as soon as the ring's fetched but unfinished jobs, counting reads still
+in flight, are fewer than its free completion entries, so a completion entry
+is always waiting for every job it holds. It checks the descriptor, stamps it
+with the ring's context and keeps it in a four-entry buffer until a core can
+take it. A job goes to an idle
 core first and otherwise to a core whose pending slot is empty. The
 dispatcher also picks the job's one-bit job identifier, which differs from
 that of the other job resident on the core and stays with the job when it is
@@ -53,8 +54,8 @@ its context, clears the three slot written bits, starts its cycle counter and
 starts fetching the program. Instructions issue in order as the scoreboard
 allows, and the job ends when its last instruction has completed and every
 notice from the DMA has arrived. The core then hands a job end record to the
-dispatcher, which writes the completion through the control port and bumps
-``CQ_TAIL`` when the write response arrives.
+dispatcher, which posts the completion write through the control port and
+bumps ``CQ_TAIL`` when the write response arrives.
 
 Core sequencer
 --------------
@@ -105,11 +106,46 @@ transform keeps the lanes about 90% busy.
 Each butterfly lane (``apy_lane``) is nine stages deep in every mode. The
 first stage selects operands and does the additions that need no product, the
 next seven are the Montgomery multiplier, and the last adds the product and
-corrects by mask. The multiplier (``apy_mont_mul``) splits each 32 by 32
-product into 16 by 16 partial products registered in one stage and summed in
-the next, so no stage holds more than one multiply or one carry-propagate
-add. Every result is canonical in [0, q), so nothing grows across layers, and
-nothing in the lane branches on data.
+corrects by mask. Every result is canonical in [0, q), so nothing grows across
+layers, and nothing in the lane branches on data.
+
+The multiplier (``apy_mont_mul``) splits each 32 by 32 product into 16 by 16
+partial products. Each partial product is an array of AND gates reduced by 4:2
+steps to two rows, a sum and a carry, and the two rows are registered as they
+are, so a multiply stage holds no carry chain. The next stage compresses the
+rows of all partial products of that multiply to two with 3:2 steps and adds
+them in one carry-propagate adder. Its stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - rows of the four partial products of a * b
+   * - 2
+     - low word of T = a * b and its carry into the high word, high partial
+       product summed
+   * - 3
+     - rows of the three partial products of m = T * qinv mod 2^32, high word
+       of T
+   * - 4
+     - m
+   * - 5
+     - rows of the four partial products of m * q
+   * - 6
+     - carry out of the low half of m * q, sum of the high words
+   * - 7
+     - t and t - q side by side, the canonical one picked by the sign of t - q
+
+The adders of the multiplier, of the lane's first and last stages and of the
+twiddle negation are carry-select adders written out with eight-bit blocks,
+whose block sums carry a ``keep``. Synthesis otherwise builds each ``+`` as the
+smallest adder that meets its own timing estimate, which in the full chip
+leaves no room for the wires and the fan-out of the operand registers. With
+the blocks kept, a 50-bit sum is an eight-bit ripple and six selects. In stages
+3 and 5 the registers that feed two partial products have a second copy, also
+kept, so that each copy feeds one AND array.
 
 Scratchpad and address generator
 --------------------------------
@@ -152,9 +188,14 @@ of 64 A entries and 64 B entries, one per resident job (indexed by the job
 identifier), and computes zeta[k] = mont(A[k_lo], B[k_hi]) on request with one
 Montgomery multiplier per lane. Because a step's twiddles are consecutive
 entries of an aligned group of eight, they share one B entry and one row of
-eight A entries, which keeps the read muxes small. The answer comes nine
-cycles after the request, negated by mask for the inverse transform and for
-odd ``BASEMUL`` pairs.
+eight A entries, which keeps the read muxes small. The A and B tables are each
+16 rows of 256 bits behind ``apy_ram_1r1w``, which at 4,096 bits keeps them in
+flops. The answer comes ten cycles after the request: the rows are read in the
+first cycle, each lane picks its A entry and its own copy of the B entry in the
+second, the multiplier takes the next seven, and the last negates by mask for
+the inverse transform and for odd ``BASEMUL`` pairs. Because the compute
+pipeline fetches twiddles ahead of the steps that use them, this latency does
+not show in the lanes' utilization.
 
 This costs LANES multipliers per core, and in return there is no expansion
 before a job starts, no tag to get wrong and nothing left over from another
@@ -182,6 +223,13 @@ cycle (senders send both flits back to back, which is asserted). With that
 rule a head flit waits for at most one packet of each other input, so at most
 2 * (inputs - 1) cycles in which its output holds at least two credits: 16 cycles on the
 request plane and 46 on the response plane at eight cores.
+
+The output arbiters start from flops. Each input decodes a flit's route as it
+enters and keeps the decoded routes in a shift register beside its FIFO, in
+queue order, and its request to each output is registered a cycle ahead from
+the next head, count and hold. The only signal that reaches an arbiter
+through logic is the sender's valid, which completes a two-flit packet whose
+second flit arrives in the same cycle.
 
 A target accepts a read only while it can place the response, and every
 initiator reserves room for a response before it sends the request. Those two
@@ -219,6 +267,17 @@ Commands are split into INCR bursts of at most 16 beats that never cross
 4 KiB, and up to sixteen bursts are in flight, each in a tracking slot whose
 index is its AXI ID.
 
+One burst issues per cycle. Each core offers one burst, from its current
+queue when that burst's landing credits and program order allow it and
+otherwise from its seed queue, and a round-robin arbiter picks among the cores
+and the control port. The offers, and each core's credit count less its
+offered length, are formed before the choice, so the grant only selects among
+finished values. For the same reason a read slot's destination address and
+beat counters are set from the slot record in the cycle after allocation,
+which is safe because no beat of the burst can arrive or leave that early.
+The flag that tells the notice and gather choices whether a core has a landing
+credit left is kept in a register, formed from the next count.
+
 Read data never stalls the bus. A read burst is issued only when its
 destination has room reserved for every beat: a landing credit in the core's
 target-port FIFO for each flit the DMA will send there (the core returns one
@@ -234,16 +293,222 @@ data has arrived too, and the mover passes it on only after every earlier
 word has been written to the scratchpad. The notice of a store or key store
 is sent after the last write response.
 
+The dispatcher's control port takes one command at a time into a splitter of
+its own. A descriptor is 64-byte aligned and a completion record 32-byte
+aligned, so each command is one burst. The burst competes with the
+cores in the issue round-robin, takes a tracking slot like any other, and
+keeps the command's control tag in the slot's record. The port is ready again
+once that burst has issued. A record's data goes into its slot's rows of the
+write buffer in the cycle the slot is allocated, and a network response that
+wanted the buffer's write port in that cycle waits in its receive FIFO.
+Control bursts ignore a core's abort.
+
+Control responses go back in the order the port accepted the commands,
+whatever order AXI answers them in. An order FIFO of sixteen slot numbers,
+one per tracking slot, holds that order, so it can never overflow. A read
+answers with one response beat per data beat as its head entry drains from
+the read buffer, and a write answers with one beat once its B has arrived. Every beat carries the tag, an error flag and a last flag. The
+port has no ready, so the dispatcher takes a beat in every cycle one is
+valid. A read that finishes on the bus behind a slower command waits in its
+slot's own rows of the read buffer until the slower one has answered. Because
+every slot has rows for a whole burst and ``RREADY`` stays high, a younger
+read never blocks an older one.
+
 Host port and dispatcher
 ------------------------
 
 ``apy_host_regs`` is the AXI4-Lite register file. It performs a write once
 both its address and data are held and answers a read from one registered
 mux a cycle later. Its readies are gated by reset, so the port takes a
-transfer in the first cycle after reset. ``apy_dispatch`` and its per-ring
-engines (``apy_dispatch_ring``) run the rings, the descriptor buffer, core
-selection, completions, release checks and abort. One control command (a
-descriptor read or a completion write) is in flight at a time.
+transfer in the first cycle after reset. ``apy_dispatch`` holds the
+descriptor buffer, core selection, the completion queue, release checks and
+abort of running jobs. Its ring engine (``apy_dispatch_ring``) keeps the ring
+pointers and drives the DMA's control port, with several descriptor reads and
+completion writes in flight at once.
+
+Control tags
+~~~~~~~~~~~~
+
+Every control command carries a three-bit tag, which the DMA hands back on
+every response beat of the command. The ring engine allocates it from two
+tables of four entries, one per kind of command, at the command's choice. An
+entry holds the command's ring. A write tag is freed by the write's response
+beat. A read tag is held one cycle longer and freed in the cycle the
+descriptor is pushed into the buffer or dropped, so that a descriptor always
+counts either as a read in flight or as a buffered entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Command
+     - Outstanding at most
+   * - 0 to 3
+     - descriptor read, two beats
+     - four, and never more than the descriptor buffer's free entries
+   * - 4 to 7
+     - completion write, one beat
+     - four
+
+There is no limit per ring, so one ring can hold all eight. Control commands
+therefore take at most eight of the DMA's sixteen burst slots. Tags of each
+kind are handed out in rotation (0, 1, 2, 3, 0 for reads), and because the
+DMA answers in command order, each response frees the oldest tag of its kind.
+A bound checker asserts this, so a lost or repeated response shows up
+at the first beat after it.
+
+The ring engine builds one command at a time over four cycles. It chooses a
+ring and kind, looks up the entry offset, adds the base and presents the
+command until the DMA takes it. A chosen command is always presented, even
+when its ring is disabled, aborted or stopped in the meantime, and the
+response decides what happens to it. The builder does not wait for the
+response, so a new command can be chosen in the cycle after the handshake.
+Writes and reads take turns when both are waiting. A write is chosen when the
+completion queue is not empty and a write tag is free. A read is chosen for
+the next ring in round-robin order that passes the fetch rule below, when the
+buffer's count plus the read tags held is below four. Both numbers are
+registers, and a read tag moves to the buffer's count in one clock edge, so
+the sum never undercounts and the buffer never takes a fifth descriptor.
+
+Ring pointers
+~~~~~~~~~~~~~
+
+Each ring has two visible counters and two internal ones, all free-running
+16-bit counts that setting ``ENABLE`` clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Counts
+     - Moves
+   * - ``SQ_HEAD``
+     - descriptors whose data has arrived and counted
+     - at the push into the descriptor buffer
+   * - fetch pointer F
+     - ``SQ_HEAD`` plus the ring's reads in flight
+     - up at a read's choice, down when a read is dropped
+   * - ``CQ_TAIL``
+     - completion writes answered
+     - at a write's response
+   * - write pointer W
+     - ``CQ_TAIL`` plus the ring's writes in flight
+     - up at a write's choice
+
+A ring is fetched from while it is enabled, neither aborting nor in error,
+``SQ_TAIL != F`` and ``F - CQ_HEAD < 2^SIZE``, all modulo 2^16. Because F
+counts the reads in flight, each of them already holds its completion entry.
+For example, with ``SIZE`` = 2, ``SQ_TAIL`` = 5, ``CQ_HEAD`` = ``CQ_TAIL`` = 0,
+``SQ_HEAD`` = 1
+and two reads in flight (F = 3), one more read may go. After it F is 4, and
+the ring waits until the host consumes a completion. The rule is computed
+from registered counters, which is safe because no second choice comes within
+four cycles of the first.
+
+F has one source of increments (a choice) and one of decrements (a drop), and
+both can fall in one cycle. That happens when a read of ring r fails while a
+new read of r is chosen, because ``ERROR`` is set only in the next cycle. F
+then stays as it is, and the new read is dropped in its own push cycle.
+
+A ring is ``IDLE`` when ``F == SQ_HEAD == CQ_TAIL``. F moves in the cycle of
+the choice, so a ring stops being idle before its read leaves the dispatcher.
+Configuration writes and ``ENABLE`` need an idle ring, and a release is refused
+for a context held in any ring's ``CONTEXT``, so neither can meet a command in
+flight.
+
+Descriptor reads
+~~~~~~~~~~~~~~~~
+
+The read goes to entry F mod 2^SIZE. Its tag's table entry gives the ring,
+and the descriptor takes the next free entry of the buffer, which its choice
+reserved. No other response comes between its two beats. The first fills
+the low half of an assembly register and the second the high half. In the
+next cycle the descriptor is checked, stamped with the ring's ``CONTEXT`` and
+pushed into the descriptor buffer, and ``SQ_HEAD`` increments. The push never
+waits, because of that reservation. Reads come back in the order they were
+issued, so the buffer holds descriptors in fetch order, and a ring's
+descriptors are counted in ring order.
+
+A read is dropped instead of pushed when its response has an error or its
+ring is aborting or in error in the push cycle. A dropped read frees its
+reservation and moves F down, and ``SQ_HEAD`` stays. ``ABORTING`` and
+``ERROR`` only clear once the ring is idle, so the reads a ring drops are
+always its newest ones and ``SQ_HEAD`` never skips a descriptor. A read of a
+ring that was disabled after its choice is pushed and counted like any other.
+
+Completion writes
+~~~~~~~~~~~~~~~~~
+
+A write is chosen by popping the completion queue. It goes to entry W mod
+2^SIZE with the phase bit of count W, and W increments. The write is posted,
+and the builder goes on with the next command. Every response increments the
+ring's ``CQ_TAIL``, then sets the ring's completion interrupt bit if it is
+OKAY, or ``ERROR`` and the ring's error bit if it is not. All three show in
+the same cycle. A failed write must still count, or ``CQ_TAIL`` would stay
+below ``SQ_HEAD`` and the ring would never become idle.
+
+A ring's entries are assigned in the order its records leave the completion
+queue, which is the order its jobs ended. Several of them can be in flight,
+each burst with its own AXI ID, so host memory may take them in any order. The
+DMA still answers in command order, so ``CQ_TAIL`` passes the entries in
+order and the interrupt follows it. The host reads its entries in order and
+stops at the first one whose phase bit is not new.
+
+A job's host writes still precede its completion. The core sends its job end
+only after the notices of its stores, which follow their last write
+responses, and the record cannot be chosen before it is queued. Posting
+changes nothing behind that point.
+
+Abort, disable and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on ring r
+     - Reads of r in flight
+     - Writes of r in flight
+     - Ring r then
+   * - ``ABORT``
+     - waited for and dropped
+     - waited for, counted as usual
+     - buffered jobs complete ``ABORTED``, running jobs are aborted, and
+       ``ENABLE`` and ``ABORTING`` clear once idle
+   * - clear ``ENABLE``
+     - waited for, pushed and counted
+     - waited for, counted
+     - fetched jobs run to the end, idle after the last completion
+   * - error on a read
+     - the failing read and every later one of r dropped
+     - counted
+     - ``ERROR``, error interrupt, fetched jobs run and complete
+   * - error on a write
+     - reads of r answered after the failing write dropped
+     - the failing one and the others counted
+     - ``ERROR``, error interrupt, fetched jobs run and complete
+
+Every control response with an error sets ``ERROR`` and the ring's error
+interrupt bit, even on a read that would have been dropped anyway. The abort
+of buffered and running jobs follows the ``ABORTING`` level, not the abort
+write, so a descriptor pushed in the cycle of the write is retired like the
+others. A read
+whose data is on the bus just before the abort register write can be pushed
+or dropped, depending on how long it waited behind older responses. In both
+cases ``SQ_HEAD`` counts exactly the descriptors that get a completion.
+
+The ring engine takes a response in every cycle one is valid, whatever state
+the rings are in, so an aborting or failed ring never holds up the responses
+of another. Its own responses can wait behind older commands of other rings,
+which always answer. Reset clears both tag tables, the ring counters, the
+completion queue and the DMA's order FIFO and slots. Commands in flight at
+reset are forgotten, which is why the host memory must be reset with the
+block.
+
+With at most four descriptors buffered or in flight, fetch delivers at most
+four jobs per host read latency L. Eight cores at 90% busy need a job every
+T / 7.2 cycles for a mean job time T, so fetch keeps up while T is at least
+1.8 L. The tests' host memory answers in 1 to 60 cycles, and a job of
+``multicore_c8`` takes about 4,600 cycles.
 
 Reset
 -----

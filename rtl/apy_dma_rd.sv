@@ -105,7 +105,10 @@ module apy_dma_rd
   logic      [               SLOT_W-1:0]                  pair_slot_q;
   flit_hdr_t                                              pair_hdr_q;
   flit_hdr_t                                              net_hdr;
+  flit_hdr_t [          BURST_SLOTS-1:0]                  slot_hdr;
+  logic      [          BURST_SLOTS-1:0]                  slot_key;
   logic      [          BURST_SLOTS-1:0][    LOCAL_W-1:0] dest_addr_q;
+  logic      [          BURST_SLOTS-1:0]                  alloc_q;
 
   // Control port order and responses
   logic                                                   ctl_push;
@@ -118,6 +121,9 @@ module apy_dma_rd
   logic                                                   ctl_last;
   logic                                                   ctl_error;
   logic                                                   ctl_error_acc_q;
+  logic      [            CTL_TAG_W-1:0]                  ctl_tag_s1;
+  logic      [            CTL_TAG_W-1:0]                  ctl_tag_s2;
+  logic      [            CTL_TAG_W-1:0]                  disp_tag_q;
   logic                                                   ctl_valid_s1;
   logic                                                   ctl_read_s1;
   logic                                                   ctl_error_s1;
@@ -265,27 +271,40 @@ module apy_dma_rd
       .grant_index(net_index)
   );
 
-  assign net_key = (issue_slot_info[net_index].op == DMA_KEYLOAD);
+  // Header of each slot's next flit, formed beside the arbiter, so that the
+  // one-hot grant only has to pick one
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_hdr
+    assign slot_key[s] = (issue_slot_info[s].op == DMA_KEYLOAD);
+
+    always_comb begin
+      slot_hdr[s]        = '0;
+      slot_hdr[s].src    = dma_node();
+      slot_hdr[s].dst    = core_node(issue_slot_info[s].core);
+      slot_hdr[s].ctx    = issue_slot_info[s].ctx;
+      slot_hdr[s].job_id = issue_slot_info[s].job_id;
+      slot_hdr[s].tag    = issue_slot_info[s].entry;
+      slot_hdr[s].addr   = dest_addr_q[s];
+      slot_hdr[s].last   = 1'b1;
+      unique case (issue_slot_info[s].op)
+        DMA_SEED: slot_hdr[s].ftype = FLIT_SEED_WR;
+        DMA_PROG: slot_hdr[s].ftype = FLIT_PROG_WR;
+        DMA_KEYLOAD: begin
+          slot_hdr[s].ftype = FLIT_KEY_WR;
+          slot_hdr[s].dst   = bank_node(dest_addr_q[s][3:0]);
+          slot_hdr[s].last  = 1'b0;
+        end
+        default:  slot_hdr[s].ftype = FLIT_SPAD_WR;
+      endcase
+    end
+  end
 
   always_comb begin
-    net_hdr        = '0;
-    net_hdr.src    = dma_node();
-    net_hdr.dst    = core_node(issue_slot_info[net_index].core);
-    net_hdr.ctx    = issue_slot_info[net_index].ctx;
-    net_hdr.job_id = issue_slot_info[net_index].job_id;
-    net_hdr.tag    = issue_slot_info[net_index].entry;
-    net_hdr.addr   = dest_addr_q[net_index];
-    net_hdr.last   = 1'b1;
-    unique case (issue_slot_info[net_index].op)
-      DMA_SEED: net_hdr.ftype = FLIT_SEED_WR;
-      DMA_PROG: net_hdr.ftype = FLIT_PROG_WR;
-      DMA_KEYLOAD: begin
-        net_hdr.ftype = FLIT_KEY_WR;
-        net_hdr.dst   = bank_node(dest_addr_q[net_index][3:0]);
-        net_hdr.last  = 1'b0;
-      end
-      default:  net_hdr.ftype = FLIT_SPAD_WR;
-    endcase
+    net_key = 1'b0;
+    net_hdr = '0;
+    for (int s = 0; s < BURST_SLOTS; s++) begin
+      net_key = net_key | (net_grant[s] && slot_key[s]);
+      net_hdr = net_hdr | (slot_hdr[s] & {$bits(flit_hdr_t){net_grant[s]}});
+    end
   end
 
   assign rd_out_valid          = pair_q || (!ctl_read_fire && (net_ready != '0));
@@ -340,6 +359,12 @@ module apy_dma_rd
     end
   end
 
+  // Slot allocated in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_q <= '0;
+    else alloc_q <= issue_alloc_valid ? (BURST_SLOTS'(1) << issue_alloc_slot) : '0;
+  end
+
   // Per-slot counters and frees
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_slot
     logic take;
@@ -353,10 +378,13 @@ module apy_dma_rd
     assign rd_issue_free[s] = (take && (drained_q[s] + 1'b1 == issue_slot_info[s].len)) ||
         (ctl_write_fire && (ctl_head == SLOT_W'(s)));
 
-    // Local address of the next flit, a key line steps after its second beat
+    // Local address of the next flit, a key line steps after its second beat. It is loaded
+    // from the slot record a cycle after allocation, to keep the issue choice off these
+    // registers. No beat can arrive or leave before, because the burst's AR has not gone
+    // out and the previous burst left nothing waiting.
     always_ff @(posedge clk) begin
-      if (issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s))) begin
-        dest_addr_q[s] <= issue_alloc_info.local_addr;
+      if (alloc_q[s]) begin
+        dest_addr_q[s] <= issue_slot_info[s].local_addr;
       end else if (take && ((issue_slot_info[s].op != DMA_KEYLOAD) || drained_q[s][0])) begin
         dest_addr_q[s] <= dest_addr_q[s] + 1'b1;
       end
@@ -368,10 +396,12 @@ module apy_dma_rd
         drained_q[s] <= '0;
         avail_q[s]   <= '0;
         error_q[s]   <= 1'b0;
-      end else if (issue_alloc_valid && (issue_alloc_slot == SLOT_W'(s))) begin
+      end else if (alloc_q[s]) begin
+        // Cleared a cycle after allocation, like the address above. The previous burst left
+        // nothing waiting, and a skip of the new burst can already come in this cycle.
         arrived_q[s] <= '0;
         drained_q[s] <= '0;
-        avail_q[s]   <= '0;
+        avail_q[s]   <= (ar_skip && (ar_head == SLOT_W'(s))) ? issue_slot_info[s].len : '0;
         error_q[s]   <= 1'b0;
       end else begin
         if (arrive) begin
@@ -428,6 +458,9 @@ module apy_dma_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_error_acc_q <= 1'b0;
+      ctl_tag_s1      <= '0;
+      ctl_tag_s2      <= '0;
+      disp_tag_q      <= '0;
       ctl_valid_s1    <= 1'b0;
       ctl_read_s1     <= 1'b0;
       ctl_error_s1    <= 1'b0;
@@ -444,17 +477,20 @@ module apy_dma_rd
       if (ctl_read_fire || ctl_write_fire) begin
         ctl_error_acc_q <= ctl_last ? 1'b0 : ctl_error;
         ctl_read_s1     <= ctl_read_fire;
+        ctl_tag_s1      <= issue_slot_info[ctl_head].ctl_tag;
         ctl_error_s1    <= ctl_error;
         ctl_last_s1     <= ctl_last;
       end
       ctl_valid_s2 <= ctl_valid_s1;
       if (ctl_valid_s1) begin
         ctl_read_s2  <= ctl_read_s1;
+        ctl_tag_s2   <= ctl_tag_s1;
         ctl_error_s2 <= ctl_error_s1;
         ctl_last_s2  <= ctl_last_s1;
       end
       disp_valid_q <= ctl_valid_s2;
       if (ctl_valid_s2) begin
+        disp_tag_q   <= ctl_tag_s2;
         disp_error_q <= ctl_error_s2;
         disp_last_q  <= ctl_last_s2;
       end
@@ -466,6 +502,11 @@ module apy_dma_rd
   end
 
   assign dma_disp_rsp_valid = disp_valid_q;
-  assign dma_disp_rsp       = '{error: disp_error_q, last: disp_last_q, data: disp_data_q};
+  assign dma_disp_rsp = '{
+          tag: disp_tag_q,
+          error: disp_error_q,
+          last: disp_last_q,
+          data: disp_data_q
+      };
 
 endmodule

@@ -51,9 +51,9 @@ module apy_exec_stream #(
 
   // Data generator
   logic data_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   // The data steps take their twiddles from the FIFO and their write words
-  // from the carried group, so these outputs only feed the checkers
+  // from the carried group, so these generator outputs only feed the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0][PAIR_W-1:0] data_write_pair;
   logic [LANES-1:0] data_position_valid;
   logic [LANES-1:0][TWID_INDEX_W-1:0] data_twiddle_index;
@@ -75,6 +75,7 @@ module apy_exec_stream #(
   logic [AGE_W-1:0] grant_age_q;
   logic ripen;
   logic claim;
+  // FIFO status that only the bound checker reads, and a count not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_push_ready;
   logic fifo_pop_valid;

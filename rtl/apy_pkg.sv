@@ -26,7 +26,6 @@ package apy_pkg;
   localparam int unsigned BEAT_W = 256;
   localparam int unsigned LINE_W = 512;
   localparam int unsigned HOST_ADDR_W = 64;
-  localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned CTX_W = 8;
   localparam int unsigned BEAT_COUNT_W = 10;
@@ -35,8 +34,7 @@ package apy_pkg;
   // Fixed latencies
   localparam int unsigned LANE_LATENCY = 9;
   localparam int unsigned SPAD_RD_LATENCY = 2;
-  localparam int unsigned TWID_LATENCY = 9;
-  localparam int unsigned RESET_SWEEP_CYCLES = KEY_LINES_PER_BANK;
+  localparam int unsigned TWID_LATENCY = 10;
 
   // Network buffer depths
   localparam int unsigned NOC_IN_DEPTH = 4;
@@ -210,18 +208,23 @@ package apy_pkg;
     logic [7:0]              ctx;
   } dma_cmd_t;
 
-  // Dispatcher control port of the DMA
+  // Dispatcher control port of the DMA. Tags 0 to 3 are descriptor reads and
+  // 4 to 7 completion writes.
+  localparam int unsigned CTL_TAG_W = 3;
+
   typedef struct packed {
-    logic         write;
-    logic [63:0]  host_addr;
-    logic [1:0]   beats;
-    logic [255:0] data;
+    logic                 write;
+    logic [CTL_TAG_W-1:0] tag;
+    logic [63:0]          host_addr;
+    logic [1:0]           beats;
+    logic [255:0]         data;
   } ctl_cmd_t;
 
   typedef struct packed {
-    logic         error;
-    logic         last;
-    logic [255:0] data;
+    logic [CTL_TAG_W-1:0] tag;
+    logic                 error;
+    logic                 last;
+    logic [255:0]         data;
   } ctl_rsp_t;
 
   // Sequencer to compute pipeline

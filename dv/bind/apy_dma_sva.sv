@@ -60,6 +60,8 @@ module apy_dma_sva
     input logic  [      CORES-1:0][LAND_W-1:0] land_count,
     input logic  [      CORES-1:0][       1:0] abort_pending,
     input logic  [BURST_SLOTS-1:0]             slot_aborted,
+    input logic  [BURST_SLOTS-1:0]             slot_live,
+    input slot_info_t [BURST_SLOTS-1:0]        slot_info,
     input logic  [     SLOT_W-1:0]             w_head_slot,
     input logic                                ar_push,
     input logic                                ar_push_ready,
@@ -74,7 +76,15 @@ module apy_dma_sva
     input logic                                out_push,
     input logic                                out_push_ready,
     input logic                                out_send_lock,
-    input logic                                out_queue_valid
+    input logic                                out_queue_valid,
+    input logic  [BURST_SLOTS-1:0]             rd_alloc,
+    input logic  [BURST_SLOTS-1:0][BURST_LEN_W-1:0] rd_avail,
+    input logic                                rd_pair,
+    input logic  [     SLOT_W-1:0]             rd_pair_slot,
+    input logic                                rd_arrive,
+    input logic  [     SLOT_W-1:0]             rd_arrive_slot,
+    input logic  [      CORES-1:0]             land_take,
+    input logic  [      CORES-1:0]             land_avail
 );
 
   localparam int unsigned IDS = 16;
@@ -228,9 +238,23 @@ module apy_dma_sva
     assert property (@(posedge clk) disable iff (!rst_n) land_count[c] <= LAND_W'(LANDING_CREDITS))
     else $error("core %0d: landing credit count %0d out of range", c, land_count[c]);
 
+    // The registered flag agrees with the count less the pending take
+    assert property (@(posedge clk) disable iff (!rst_n)
+        land_avail[c] == ((land_count[c] - LAND_W'(land_take[c])) != '0))
+    else $error("core %0d: landing credit flag disagrees with the count", c);
+
     assert property (@(posedge clk) disable iff (!rst_n)
         core_dma_land_credit[c] |-> (in_flight_q != '0))
     else $error("core %0d: landing credit returned for no flit", c);
+  end
+
+  // A read slot's address and counters are set in the cycle after allocation,
+  // so no beat of the slot may arrive or leave in that cycle
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_read_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_alloc[s] |-> (rd_avail[s] == '0) && !(rd_pair && (rd_pair_slot == SLOT_W'(s))) &&
+            !(rd_arrive && (rd_arrive_slot == SLOT_W'(s))))
+    else $error("read slot %0d: beat moved before the slot was set up", s);
   end
 
   // Network input credits
@@ -331,6 +355,19 @@ module apy_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n) ctl_push |-> ctl_push_ready)
   else $error("control order queue overflow");
 
+  // Control bursts: eight at most, one per command in flight, and never aborted
+  logic [BURST_SLOTS-1:0] ctl_slot;
+
+  for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_ctl_slot
+    assign ctl_slot[s] = slot_live[s] && slot_info[s].ctl;
+
+    assert property (@(posedge clk) disable iff (!rst_n) ctl_slot[s] |-> !slot_aborted[s])
+    else $error("control burst in slot %0d marked aborted", s);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ctl_slot) <= 8)
+  else $error("more than eight control bursts hold tracking slots");
+
   assert property (@(posedge clk) disable iff (!rst_n) noc_dma_rsp_valid |-> rsp_push_ready)
   else $error("response receive FIFO overflow");
 
@@ -365,6 +402,8 @@ bind apy_dma apy_dma_sva #(
     .land_count        (u_issue.land_q),
     .abort_pending     (u_cmd.abort_pending_q),
     .slot_aborted      (u_issue.slot_aborted_q),
+    .slot_live         (u_issue.slot_live_q),
+    .slot_info         (u_issue.slot_info_q),
     .w_head_slot       (u_wr.w_head.slot),
     .ar_push           (u_rd.ar_push),
     .ar_push_ready     (u_rd.ar_push_ready),
@@ -380,5 +419,13 @@ bind apy_dma apy_dma_sva #(
     .out_push_ready    (u_out.queue_push_ready),
     .out_send_lock     (u_out.send_lock_q),
     .out_queue_valid   (u_out.queue_valid),
+    .rd_alloc          (u_rd.alloc_q),
+    .rd_avail          (u_rd.avail_q),
+    .rd_pair           (u_rd.pair_q),
+    .rd_pair_slot      (u_rd.pair_slot_q),
+    .rd_arrive         (u_rd.r_valid_s1),
+    .rd_arrive_slot    (u_rd.r_id_s1),
+    .land_take         (u_issue.take_q),
+    .land_avail        (u_issue.issue_land_avail),
     .*
 );
