@@ -236,7 +236,8 @@ module apy_keymem_fv (
     end
 
     apy_keymem_fv_queue #(
-        .ROUTE_W(REQ_ROUTE_W)
+        .ROUTE_W(REQ_ROUTE_W),
+        .OUTPUTS(TARGETS)
     ) u_queue (
         .rst_n         (rst_n),
         .count_q       (u_noc.u_request_plane.g_input[i].u_fifo.count_q),
@@ -244,6 +245,10 @@ module apy_keymem_fv (
         .write_ptr_q   (u_noc.u_request_plane.g_input[i].u_fifo.write_ptr_q),
         .route_q       (route),
         .flit_q        (flit),
+        .info_q        (u_noc.u_request_plane.queue_info_q[i]),
+        .ready_q       (u_noc.u_request_plane.ready_q[i]),
+        .waiting_q     (u_noc.u_request_plane.waiting_q[i]),
+        .hold_q        (u_noc.u_request_plane.input_hold_q[i]),
         .held          (held),
         .tail_two_start(tail_two_start),
         .tail_hdr      (tail_hdr)
@@ -281,7 +286,8 @@ module apy_keymem_fv (
     end
 
     apy_keymem_fv_queue #(
-        .ROUTE_W(RSP_ROUTE_W)
+        .ROUTE_W(RSP_ROUTE_W),
+        .OUTPUTS(INITIATORS)
     ) u_queue (
         .rst_n         (rst_n),
         .count_q       (u_noc.u_response_plane.g_input[t].u_fifo.count_q),
@@ -289,6 +295,10 @@ module apy_keymem_fv (
         .write_ptr_q   (u_noc.u_response_plane.g_input[t].u_fifo.write_ptr_q),
         .route_q       (route),
         .flit_q        (flit),
+        .info_q        (u_noc.u_response_plane.queue_info_q[t]),
+        .ready_q       (u_noc.u_response_plane.ready_q[t]),
+        .waiting_q     (u_noc.u_response_plane.waiting_q[t]),
+        .hold_q        (u_noc.u_response_plane.input_hold_q[t]),
         .held          (held),
         .tail_two_start(tail_two_start),
         .tail_hdr      (tail_hdr)
