@@ -163,6 +163,9 @@ of these statements as an assertion of its own:
        sender's credits, the FIFO and the returning credit add up to the FIFO
        depth
      - input FIFOs of both network planes
+   * - the decoded route of every queued flit matches its FIFO entry, and the
+       registered requests match the head
+     - route queues and requests of both network planes
    * - a locked output has the second flit of its packet at the head of the
        locked input
      - outputs of both network planes
@@ -239,13 +242,14 @@ network checker below counts the same way in every top-level simulation.
 Results
 -------
 
-The figures below come from one run of ``make formal`` with two tasks at once
-(``FORMAL_JOBS=2``) on an eight-core machine shared with other work.
-``run.sh`` runs up to one task per core at once unless ``FORMAL_JOBS`` says
-otherwise, and reports each task's wall time and processor time. The proofs
-took 26 minutes of processor time, and the whole target took 23 minutes,
-nearly all of it the ``core`` task, which runs alone for most of that time.
-More cores do not shorten it. Each task's limit is set in its ``.sby`` file.
+The figures below come from runs of each task on an eight-core machine shared
+with other work, at most two at a time. ``run.sh`` runs up to one task per core
+at once unless ``FORMAL_JOBS`` says otherwise, and reports each task's wall
+time and processor time. The proofs take about 28 minutes of processor time in
+all, and the ``core`` task alone takes 20 of them, so ``make formal`` takes
+about 20 minutes however many cores it has. A full run of ``make formal`` with
+two tasks at once took 23 minutes. Each task's limit is set in its ``.sby``
+file.
 
 .. list-table::
    :header-rows: 1
@@ -260,104 +264,104 @@ More cores do not shorten it. Each task's limit is set in its ``.sby`` file.
      - pass
      - 10, complete
      - smtbmc, Yices
-     - 9 s
-     - 8 s
+     - 106 s
+     - 104 s
    * - Montgomery, ``cancel``
      - pass
      - combinational
      - smtbmc, Bitwuzla
-     - 14 s
+     - 12 s
      - 12 s
    * - Montgomery, ``result``
      - pass
      - combinational
      - smtbmc, Yices
-     - 1 s
-     - 0 s
+     - under 1 s
+     - under 1 s
    * - constant time, ``exec``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 13 s
-     - 8 s
+     - 10 s
+     - 9 s
    * - constant time, ``bank``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 24 s
-     - 19 s
+     - 35 s
+     - 26 s
    * - constant time, ``core``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 1,328 s
-     - 1,311 s
+     - 1,195 s
+     - 1,195 s
    * - key isolation, ``bank``
      - pass
      - unbounded (k-induction, 1)
      - smtbmc, Boolector
-     - 18 s
-     - 14 s
+     - 16 s
+     - 15 s
    * - key isolation, ``network``
      - pass
      - unbounded (k-induction, 2)
      - smtbmc, Yices
-     - 24 s
-     - 21 s
+     - 61 s
+     - 63 s
    * - key isolation, ``cover``
      - reached at step 9
      - 12
      - smtbmc, Yices
-     - 21 s
-     - 17 s
+     - 28 s
+     - 28 s
    * - network, ``credits``
      - pass
      - unbounded (k-induction, 4)
      - smtbmc, Yices
-     - 1 s
-     - 0 s
+     - under 1 s
+     - under 1 s
    * - network, ``fifo``
      - pass
      - unbounded
      - ABC pdr
-     - 2 s
-     - 0 s
+     - under 1 s
+     - under 1 s
    * - network, ``order``
      - pass
      - unbounded
      - ABC pdr
-     - 49 s
-     - 48 s
+     - 69 s
+     - 68 s
    * - network, ``sent``
      - pass
      - unbounded
      - ABC pdr
-     - 39 s
-     - 38 s
+     - 30 s
+     - 29 s
    * - network, ``route``
      - pass
      - unbounded
      - ABC pdr
-     - 34 s
-     - 34 s
+     - 30 s
+     - 30 s
    * - network, ``packets``
      - pass
      - unbounded
      - ABC pdr
-     - 32 s
-     - 32 s
+     - 42 s
+     - 42 s
    * - network, ``bound``
      - pass
      - unbounded
      - ABC pdr
-     - 18 s
-     - 18 s
+     - 32 s
+     - 32 s
    * - network, ``cover``
      - reached
      - 16
      - smtbmc, Yices
-     - under 1 s
-     - under 1 s
+     - 1 s
+     - 1 s
    * - constant time, simulator
      - pass
      - 6,000 cycles, 4 jobs
@@ -368,14 +372,14 @@ More cores do not shorten it. Each task's limit is set in its ``.sby`` file.
      - pass
      - 6,000 cycles, 4 jobs
      -
-     - 14 s with its build
+     - 21 s with its build
      -
 
 Every proof holds for all time. The Montgomery ``pipeline`` task is complete
 at its depth, ``cancel`` and ``result`` are combinational, and the others are
 unbounded and start from reset. The key isolation proofs name the
 bank's tag, FIFO, mask-stage and output registers and the network planes'
-input FIFOs, locks and output registers, and the constant-time proof names
+input FIFOs, route queues, registered requests, locks and output registers, and the constant-time proof names
 the rows and output registers of the mover's landing FIFO, so a change to
 those units may need the invariants restated. The network proof covers the
 plane, not the routing and source stamping of ``apy_noc``, which the key
