@@ -248,7 +248,7 @@ at once unless ``FORMAL_JOBS`` says otherwise, and reports each task's wall
 time and processor time. The proofs take about 28 minutes of processor time in
 all, and the ``core`` task alone takes 20 of them, so ``make formal`` takes
 about 20 minutes however many cores it has. A full run of ``make formal`` with
-two tasks at once took 23 minutes. Each task's limit is set in its ``.sby``
+two tasks at once took 21 minutes. Each task's limit is set in its ``.sby``
 file.
 
 .. list-table::
