@@ -26,6 +26,12 @@ PNR_PARAMS_apy_noc_request = INPUTS 2 OUTPUTS 17 LOW_OUTPUTS 16 LOW_DEPTH 4 HIGH
 PNR_TOP_apy_noc_response   = apy_noc_plane
 PNR_PARAMS_apy_noc_response = INPUTS 17 OUTPUTS 2 LOW_OUTPUTS 1 LOW_DEPTH 8 HIGH_DEPTH 8
 
+# Laid out whole past 40,000 cells
+# The response plane has an input for every key bank and core, so it has 17
+# inputs at any size, and its crossbar is logic of the plane itself with no
+# smaller unit to lay out alone.
+PNR_WHOLE = apy_noc_response
+
 # Floorplans of their own
 # These blocks have more port bits than a die at 40% utilization has pin
 # places along its edge (about one every 0.1 um), so their dies are larger.

@@ -47,4 +47,5 @@ export SETUP_SLACK_MARGIN ?= 0
 # removal checks are turned on before the clock tree is built.
 export PRE_CTS_TCL           = $(PROJECT_DIR)/syn/time_reset.tcl
 export POST_CTS_TCL          = $(PROJECT_DIR)/syn/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(PROJECT_DIR)/syn/pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/signoff.tcl

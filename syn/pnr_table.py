@@ -32,7 +32,7 @@ def read_signoff(path):
     return values
 
 
-def row_of(build, block):
+def row_of(build, block, whole):
     folder = build / block
     signoff = folder / "reports" / "asap7" / block / "base" / "signoff.txt"
     params = (folder / "params.txt").read_text().strip() if (folder / "params.txt").exists() else "?"
@@ -60,7 +60,7 @@ def row_of(build, block):
         faults.append("unrouted nets")
     if values["reset_pins_timed"] != values["reset_pins"]:
         faults.append("reset pins untimed")
-    if synth_cells > 40000:
+    if synth_cells > 40000 and block not in whole:
         faults.append("over 40,000 cells")
     if proof != "0":
         faults.append("not proved" if proof else "no proof")
@@ -69,13 +69,14 @@ def row_of(build, block):
            *(f"{values[name]:.1f}" for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")),
            f"{values['drc']:.0f}", f"{values['unrouted']:.0f}",
            "equal" if proof == "0" else (f"exit {proof}" if proof else "-"),
-           minutes, ", ".join(faults) or "pass"]
+           minutes, ", ".join(faults) or ("pass, whole" if synth_cells > 40000 else "pass")]
     return row, not faults
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
+    parser.add_argument("--whole", default="", help="blocks laid out whole past 40,000 cells")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
@@ -84,7 +85,7 @@ def main():
     passed = True
     for block in args.blocks:
         try:
-            row, good = row_of(build, block)
+            row, good = row_of(build, block, args.whole.split())
         except (OSError, ValueError) as error:
             print(error, file=sys.stderr)
             row, good = [block] + ["?"] * 12 + ["unreadable report"], False
