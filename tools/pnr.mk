@@ -56,7 +56,7 @@ pnr:
 	exit $$table
 
 pnr-table:
-	python3 syn/pnr_table.py --build $(PNR_DIR) $(PNR_BLOCKS)
+	python3 syn/pnr_table.py --build $(PNR_DIR) --whole "$(PNR_WHOLE)" $(PNR_BLOCKS)
 
 # One block: netlist, layout, then the proof of the routed netlist
 pnr-block:
