@@ -1,19 +1,19 @@
-# Blocks laid out one at a time, each at or under 40,000 cells
+# Blocks laid out one at a time, at or under 40,000 cells where they can be
 #
 # A block past the limit at the default size is built at the smallest shipped
-# CORES or LANES, or else as its own units. The DMA goes unit by unit at eight
-# cores. Each plane of the network is built at one core, the size that the
-# network takes at CORES = 1. A block's top module is its own name unless
-# PNR_TOP_<block> names another.
+# CORES or LANES, or else as its own units. The compute pipeline is past the
+# limit at LANES = 2 and is built at LANES = 1, the bring-up size. The DMA
+# goes unit by unit at eight cores. Each plane of the network is built at one
+# core, the size that the network takes at CORES = 1. A block's top module is
+# its own name unless PNR_TOP_<block> names another.
 
 PNR_BLOCKS = apy_host_regs apy_seq apy_spad apy_mover apy_keyport apy_lane \
-             apy_dispatch apy_keymem_bank apy_exec apy_twiddle \
-             apy_dma_cmd apy_dma_issue apy_dma_rd apy_dma_wr apy_dma_out \
-             apy_noc_request apy_noc_response
+             apy_exec apy_twiddle apy_dma_cmd apy_dma_issue apy_dma_rd apy_dma_wr \
+             apy_dma_out apy_noc_request apy_noc_response apy_keymem_bank apy_dispatch
 
 PNR_PARAMS_apy_host_regs   = CORES 8 LANES 4
 PNR_PARAMS_apy_dispatch    = CORES 8
-PNR_PARAMS_apy_exec        = LANES 2
+PNR_PARAMS_apy_exec        = LANES 1
 PNR_PARAMS_apy_twiddle     = LANES 2
 PNR_PARAMS_apy_dma_cmd     = CORES 8
 PNR_PARAMS_apy_dma_issue   = CORES 8
