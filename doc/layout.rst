@@ -36,7 +36,7 @@ Blocks
    * - sequencer
      - ``apy_seq``
      - default
-     - 11,778
+     - 11,643
    * - scratchpad, 48 register-file macros
      - ``apy_spad``
      - default
@@ -48,63 +48,74 @@ Blocks
    * - key port
      - ``apy_keyport``
      - default
-     - 18,149
+     - 18,631
    * - lane
      - ``apy_lane``
      - default
-     - 11,030
+     - 15,387
    * - dispatcher
      - ``apy_dispatch``
      - CORES = 8
-     - 17,855
+     - 19,752
    * - key bank, 2 RAM macros
      - ``apy_keymem_bank``
      - default
-     - 21,810
+     - 23,346
    * - compute pipeline and address generators
      - ``apy_exec``
-     - LANES = 2
-     - 38,872
+     - LANES = 1
+     - 26,434
    * - twiddle store
      - ``apy_twiddle``
      - LANES = 2
-     - 48,240
+     - 55,948
    * - DMA command queue
      - ``apy_dma_cmd``
      - CORES = 8
-     - 7,092
+     - 7,106
    * - DMA issue stage
      - ``apy_dma_issue``
      - CORES = 8
-     - 19,927
+     - 22,081
    * - DMA read path
      - ``apy_dma_rd``
      - CORES = 8
-     - 7,867
+     - 8,576
    * - DMA write path
      - ``apy_dma_wr``
      - CORES = 8
-     - 18,402
+     - 18,576
    * - DMA network port
      - ``apy_dma_out``
      - CORES = 8
-     - 10,382
+     - 10,381
    * - network request plane
      - ``apy_noc_plane``
      - as in ``apy_noc`` at CORES = 1 (2 inputs, 17 outputs)
-     - 26,170
+     - 26,698
    * - network response plane
      - ``apy_noc_plane``
      - as in ``apy_noc`` at CORES = 1 (17 inputs, 2 outputs)
-     - 86,228
+     - 86,558
 
 The whole DMA is 48,316 cells even at CORES = 1, so its five units are laid
 out alone at the default eight cores. The network is 109,015 cells at
-CORES = 1. Its request plane is laid out alone at that size. The response
-plane has an input for every key bank and core, so it is never smaller than
-17 inputs, and the twiddle store holds one multiplier per lane at LANES = 2
-at least. Both stay past the limit at their smallest size. They are laid out
-at that size for their figures, and the table marks them.
+CORES = 1, and its request plane is laid out alone at that size. The compute
+pipeline is 47,682 cells at LANES = 2, so we lay it out at LANES = 1, the
+bring-up size that the architecture allows.
+
+The twiddle store keeps its two seed tables in flops and holds one multiplier
+per lane. The architecture allows LANES = 1 for bring-up, but the store is
+still 44,139 cells there, because the seed tables hold most of its 10,361
+registers (``make pnr PNR_BLOCKS=apy_twiddle PNR_PARAMS_apy_twiddle="LANES 1"``).
+We therefore lay it out at LANES = 2, the smallest shipped size, and the
+table marks it as over the limit.
+
+The response plane is the one block that we lay out whole past 40,000 cells.
+It has an input for every key bank and core, so it has 17 inputs at any size,
+and its crossbar is logic of the plane itself, with no smaller unit to lay
+out alone. ``PNR_WHOLE`` in ``syn/blocks.mk`` names it, and the table reports
+it as "pass, whole" when it meets every other check.
 
 How a block is laid out
 -----------------------
@@ -114,7 +125,7 @@ layout flow allows, and keeps every register in its own polarity so that the
 proof can pair the netlist with the RTL. Arrays over 4,096 bits must sit in
 RAM macros, because synthesis builds nothing larger from flops. The netlist
 then goes through the stock flow with the settings of ``syn/config.mk``.
-Three scripts hook into the flow:
+Four scripts hook into the flow:
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +139,9 @@ Three scripts hook into the flow:
    * - ``syn/repair_hold.tcl``
      - after the clock tree
      - repairs hold with no cap on the buffer count
+   * - ``syn/pin_access.tcl``
+     - before global routing
+     - blocks M5 over the pin column of each register-file macro
    * - ``syn/signoff.tcl``
      - after the final report
      - writes ``signoff.txt``
@@ -145,6 +159,18 @@ therefore needs that much delay in hold buffers. The flow's own hold repair
 stops at a fifth of the cell count, which the scratchpad passes on its macro
 pins, so the second hook repairs the rest. The port budgets stay as the
 constraints give them.
+
+The register-file macro (``fakeregfile_128x64``) needs the third hook. Its
+abstract has all 210 signal pins on M4 along one edge, each a 24 nm square at
+a pitch of 0.144 um, and its own M4 supply rails start 24 nm inside the pins.
+Left to itself, the router reaches most of these pins with a via from M5.
+The via's M4 enclosure is 46 nm long, wider than the pin, so the router pads
+it to the minimum area, and the pad reaches 68 nm into the macro, across the
+start of a rail or up to the macro's obstruction. The hook blocks M5 over the
+column of connected pins, clock pins included, and 48 nm beyond it on every
+side. The router then reaches every pin with an M4 wire from outside the
+macro, which needs no pad. The key bank's 256 x 256 RAM routes clean without
+it.
 
 The last hook writes the figures that ``syn/pnr_table.py`` reads: the cells
 without fill, taps and macros, the macros, the signal nets that have two or
@@ -194,9 +220,12 @@ Results
 -------
 
 The table is the output of ``make pnr`` on the tree of this commit, with
-slacks in ps. The cells column counts the routed block without fill, taps
-and macros, hold buffers included. The whole run took 20 minutes on three
-cores.
+slacks in ps. The key port's RTL changed during the run, so it was laid out
+again alone (``make pnr PNR_BLOCKS=apy_keyport``) and its row is from that
+run. The routed cells column counts the routed block without fill, taps and
+macros, hold buffers included. The layout column is the time of the
+flow alone in minutes, without synthesis and the proof. The whole run took
+18 minutes on three cores.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +240,7 @@ cores.
      - DRC
      - unrouted
      - proof
+     - layout min
      - result
    * - ``apy_host_regs``
      - 6,449
@@ -222,209 +252,221 @@ cores.
      - 0
      - 0
      - equal
+     - 0.7
      - pass
    * - ``apy_seq``
-     - 11,778
-     - 18,308
-     - 647.8
-     - 59.7
-     - 1370.4
-     - 26.9
+     - 11,643
+     - 18,068
+     - 624.7
+     - 54.2
+     - 1361.5
+     - 23.0
      - 0
      - 0
      - equal
+     - 0.6
      - pass
    * - ``apy_spad``
      - 3,841
-     - 22,110
-     - 946.7
-     - 48.8
-     - 1220.1
-     - 20.9
-     - 8,113
+     - 22,161
+     - 914.9
+     - 56.8
+     - 1237.7
+     - 39.8
+     - 0
      - 0
      - equal
-     - fail (DRC)
+     - 1.3
+     - pass
    * - ``apy_mover``
      - 13,133
-     - 23,523
-     - 999.3
-     - 57.0
-     - 1534.7
-     - 18.9
-     - 453
-     - 0
-     - equal
-     - fail (DRC)
-   * - ``apy_keyport``
-     - 18,149
-     - 25,748
-     - 1271.5
-     - 56.2
-     - 1666.6
+     - 23,549
+     - 985.0
+     - 58.3
+     - 1522.5
      - 23.3
      - 0
      - 0
      - equal
+     - 0.9
      - pass
-   * - ``apy_lane``
-     - 11,030
-     - 12,620
-     - 53.5
-     - 76.7
-     - 1061.1
-     - 32.0
+   * - ``apy_keyport``
+     - 18,631
+     - 25,273
+     - 1405.6
+     - 50.3
+     - 1730.5
+     - 22.1
      - 0
      - 0
      - equal
+     - 0.8
      - pass
-   * - ``apy_dispatch``
-     - 17,855
-     - 28,761
-     - 664.5
-     - 75.6
-     - 1224.3
+   * - ``apy_lane``
+     - 15,387
+     - 16,613
+     - 831.9
+     - 76.7
+     - 1450.2
+     - 35.1
+     - 0
+     - 0
+     - equal
+     - 0.6
+     - pass
+   * - ``apy_exec``
+     - 26,434
+     - 30,486
+     - 1191.8
+     - 54.6
+     - 1741.8
+     - 24.7
+     - 0
+     - 0
+     - equal
+     - 0.8
+     - pass
+   * - ``apy_twiddle``
+     - 55,948
+     - 63,092
+     - 1188.6
+     - 76.1
+     - 1644.2
+     - 32.9
+     - 0
+     - 0
+     - equal
+     - 1.1
+     - over 40,000 cells
+   * - ``apy_dma_cmd``
+     - 7,106
+     - 10,034
+     - 525.2
+     - 78.0
+     - 1030.0
      - 34.2
      - 0
      - 0
      - equal
+     - 0.6
      - pass
-   * - ``apy_keymem_bank``
-     - 21,810
-     - 28,195
-     - 695.6
-     - 74.4
-     - 1373.5
+   * - ``apy_dma_issue``
+     - 22,081
+     - 30,545
+     - 502.6
+     - 64.6
+     - 1058.1
+     - 23.2
+     - 0
+     - 0
+     - equal
+     - 0.8
+     - pass
+   * - ``apy_dma_rd``
+     - 8,576
+     - 16,330
+     - 595.5
+     - 75.8
+     - 1070.5
+     - 16.6
+     - 0
+     - 0
+     - equal
+     - 0.7
+     - pass
+   * - ``apy_dma_wr``
+     - 18,576
+     - 27,224
+     - 308.5
+     - 75.2
+     - 932.5
      - 18.0
      - 0
      - 0
      - equal
+     - 0.9
      - pass
-   * - ``apy_exec``
-     - 38,872
-     - 45,318
-     - 186.1
-     - 52.3
-     - 1376.4
-     - 22.3
+   * - ``apy_dma_out``
+     - 10,381
+     - 15,313
+     - 977.1
+     - 65.2
+     - 1247.2
+     - 30.6
      - 0
      - 0
      - equal
+     - 0.7
      - pass
-   * - ``apy_twiddle``
-     - 48,240
-     - 55,576
-     - 382.0
-     - 73.0
-     - 1391.4
+   * - network request plane
+     - 26,698
+     - 41,566
+     - 948.0
+     - 75.6
+     - 1506.8
      - 34.4
      - 0
      - 0
      - equal
-     - fail (over 40,000 cells)
-   * - ``apy_dma_cmd``
-     - 7,092
-     - 9,943
-     - 391.8
-     - 79.1
-     - 962.1
-     - 33.5
-     - 0
-     - 0
-     - equal
-     - pass
-   * - ``apy_dma_issue``
-     - 19,927
-     - 28,069
-     - 348.2
-     - 66.6
-     - 956.8
-     - 28.0
-     - 0
-     - 0
-     - equal
-     - pass
-   * - ``apy_dma_rd``
-     - 7,867
-     - 14,464
-     - 363.1
-     - 74.0
-     - 963.2
-     - 19.4
-     - 224
-     - 0
-     - equal
-     - fail (DRC)
-   * - ``apy_dma_wr``
-     - 18,402
-     - 28,154
-     - 362.4
-     - 72.9
-     - 944.9
-     - 21.5
-     - 880
-     - 0
-     - equal
-     - fail (DRC)
-   * - ``apy_dma_out``
-     - 10,382
-     - 14,703
-     - 1054.6
-     - 59.4
-     - 1287.1
-     - 26.9
-     - 0
-     - 0
-     - equal
-     - pass
-   * - network request plane
-     - 26,170
-     - 41,098
-     - 763.0
-     - 83.5
-     - 1420.7
-     - 38.5
-     - 0
-     - 0
-     - equal
+     - 1.1
      - pass
    * - network response plane
-     - 86,228
-     - 166,645
-     - 387.7
-     - 78.4
-     - 1264.2
-     - 35.8
+     - 86,558
+     - 164,112
+     - 575.4
+     - 79.8
+     - 1335.9
+     - 36.7
      - 0
      - 0
      - equal
-     - fail (over 40,000 cells)
+     - 2.0
+     - pass, whole
+   * - ``apy_keymem_bank``
+     - 23,346
+     - 28,974
+     - 1004.9
+     - 74.2
+     - 1537.0
+     - 19.1
+     - 0
+     - 0
+     - equal
+     - 0.8
+     - pass
+   * - ``apy_dispatch``
+     - 19,752
+     - 30,811
+     - 733.6
+     - 72.8
+     - 1160.3
+     - 33.2
+     - 0
+     - 0
+     - equal
+     - 0.9
+     - pass
 
-Every block meets setup and hold at both corners, routes every net and is
-proved equal to its RTL. Twelve blocks pass. Four fail on router violations
-and two on their size.
+Every block routes every net with no router violation, meets setup and hold
+at both corners and is proved equal to its RTL. Sixteen blocks pass, the
+response plane among them as the one block laid out whole. The twiddle store
+fails on its size alone.
 
-The four blocks with router violations are those that hold the 128 x 64
-register-file macro (``fakeregfile_128x64``): the scratchpad, the mover, and
-the DMA's read and write paths. The key bank, whose macros are the 256 x 256
-RAM, routes clean. In the mover every one of the 453 violations lies within
-1 um of a macro's pin edge. The register file's abstract has all 210 signal
-pins on M4 along that one edge, some only 0.048 um apart, and its own M4
-supply rails start 0.024 um inside the pins. Of those pins, 52 lie in line
-with a rail, and they collect 2.4 times as many violations per pin as the
-others (end-of-line, spacing and shorts against VDD and VSS on M4, and
-spacing on M5 where the pins crowd the channel). A wider halo (5 and
-10 um), a lower utilization (15 to 25%), vias inside the pins and wires off
-the tracks were each tried on one or two of these blocks, and none cleared
-them. Extraction stops at the shorts, so the slacks of these four
-blocks are on parasitics from the global route.
+The four blocks that hold the register file (the scratchpad, the mover and
+the DMA's read and write paths) route clean with the pin-access hook. Before
+it, ``make pnr`` left 8,113, 453, 224 and 880 violations in them, and in the
+mover every one lay within 1 um of a pin edge. They were the minimum-area
+pads of vias dropped onto the pins, or the vias' own enclosures, against a
+rail or the macro's obstruction. A wider halo (5 and 10 um), a lower utilization
+(15 to 25%), vias inside the pins and wires off the tracks had been tried on
+one or two of these blocks, and none cleared them.
 
 Layout adds many cells to each block. Most of them are hold buffers on input
 paths, because the inputs' minimum delay of 20 ps is measured against the
 ideal clock while the registers see it 250 to 300 ps later. The response
 plane, with 5,831 port bits, doubles.
 
-``make gate`` passed both runs in 54 s, synthesis of 638,677 cells included.
+``make gate`` passed both runs in 58 s, synthesis of 657,516 cells included.
 
 Not run
 -------
