@@ -14,7 +14,7 @@ PNR_BLOCKS = apy_host_regs apy_seq apy_spad apy_mover apy_keyport apy_lane \
 PNR_PARAMS_apy_host_regs   = CORES 8 LANES 4
 PNR_PARAMS_apy_dispatch    = CORES 8
 PNR_PARAMS_apy_exec        = LANES 1
-PNR_PARAMS_apy_twiddle     = LANES 2
+PNR_PARAMS_apy_twiddle     = LANES 1
 PNR_PARAMS_apy_dma_cmd     = CORES 8
 PNR_PARAMS_apy_dma_issue   = CORES 8
 PNR_PARAMS_apy_dma_rd      = CORES 8
@@ -29,8 +29,10 @@ PNR_PARAMS_apy_noc_response = INPUTS 17 OUTPUTS 2 LOW_OUTPUTS 1 LOW_DEPTH 8 HIGH
 # Laid out whole past 40,000 cells
 # The response plane has an input for every key bank and core, so it has 17
 # inputs at any size, and its crossbar is logic of the plane itself with no
-# smaller unit to lay out alone.
-PNR_WHOLE = apy_noc_response
+# smaller unit to lay out alone. The twiddle store is 44,000 cells even at
+# LANES = 1, because its two seed tables of exactly 4,096 bits each stay in
+# flops below the RAM wrapper's macro threshold.
+PNR_WHOLE = apy_noc_response apy_twiddle
 
 # Floorplans of their own
 # These blocks have more port bits than a die at 40% utilization has pin
