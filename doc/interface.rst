@@ -100,8 +100,8 @@ one write and one read at a time.
      - ``CONFIG``
      - RO
      - build
-     - [4:0] ``CORES``, [11:8] ``LANES``, [19:16] number of rings (8), [31:24]
-       version (1)
+     - [4:0] ``CORES``, [11:8] ``LANES``, [19:16] number of rings (8),
+       [27:24] minor version (0), [31:28] major version (1)
    * - 0x008
      - ``STATUS``
      - RO

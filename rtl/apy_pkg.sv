@@ -46,7 +46,8 @@ package apy_pkg;
 
   // Identification
   localparam logic [31:0] ID_VALUE = 32'h4150_4e54;
-  localparam logic [7:0] VERSION = 8'h01;
+  // Release 1.0, major version in the upper nibble and minor in the lower
+  localparam logic [7:0] VERSION = 8'h10;
 
   // Job status codes
   typedef enum logic [7:0] {

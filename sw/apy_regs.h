@@ -8,7 +8,9 @@
 
 /* Identification */
 #define APY_ID_VALUE 0x41504E54u
-#define APY_VERSION 1u
+#define APY_VERSION_MAJOR 1u
+#define APY_VERSION_MINOR 0u
+#define APY_VERSION ((APY_VERSION_MAJOR << 4) | APY_VERSION_MINOR)
 
 /* Fixed sizes */
 #define APY_RINGS 8u

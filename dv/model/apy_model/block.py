@@ -22,7 +22,7 @@ from .memory import Accesses, AmbiguousTest, HostMemory, KeyMemory
 
 RINGS = 8
 ID_VALUE = 0x41504E54
-VERSION = 1
+VERSION = 0x10
 
 # Global registers
 REG_ID = 0x000
