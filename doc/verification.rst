@@ -220,20 +220,20 @@ every core went idle in between, has no sample and fails its row.
      - N = 64
      - N = 256
    * - 8 cores, 4 lanes
-     - 54.5% (64 jobs in 9,431 cycles)
-     - 93.6% (11,668 cycles)
+     - 94.2%
+     - 96.7%
    * - 16 cores, 4 lanes
-     - 59.0% (8,147 cycles)
-     - 83.3% (9,904 cycles)
+     - 85.7%
+     - 87.5%
 
-These are the figures of the dispatcher that keeps one control command in
-flight. The windows come to 127 to 182 cycles a job, and at N = 64 no job
-was promoted from the pending slot, so the cores waited for descriptors
-rather than the other way round. The N = 64 figure also moves with the
-testbench seed. Over the test's own seed and three others it ranged from
-54.5% to 93.1% at eight cores and from 41.6% to 59.0% at sixteen, while the
-window stayed between 8,100 and 9,500 cycles. It therefore follows how long
-each job stays current more than how many jobs the block completes.
+These are the figures of the pipelined control port (``make test``). With one
+control command in flight the same tests gave 54.5% and 93.6% at eight cores
+and 59.0% and 83.3% at sixteen. Then no job was promoted from the pending
+slot at N = 64, so the cores waited for descriptors rather than the other way
+round. The N = 64 figure also moved with the testbench seed, from 54.5% to
+93.1% at eight cores over the test's own seed and three others, because it
+follows how long each job stays current more than how many jobs the block
+completes.
 
 Control commands outstanding
 ----------------------------

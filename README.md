@@ -29,6 +29,8 @@ another context.
          -> scratchpad; twiddle store; target-port mover; key port
 ```
 
+This is release 1.0: the version field of the `CONFIG` register reads 0x10.
+
 ## Features
 
 - CORES = 1, 2, 4, 8 (default) or 16 cores, LANES = 2, 4 (default) or 8
@@ -41,8 +43,9 @@ another context.
 - Twiddles computed just ahead of the lanes from two 64-entry seed tables
   fetched with every job, so jobs on different moduli follow each other
   without a table load.
-- Eight rings with descriptor prefetch, completion entries reserved at fetch,
-  completions with a phase bit, per-ring abort, interrupt, context release.
+- Eight rings with up to four descriptor reads and four completion writes in
+  flight, completion entries reserved at fetch, completions with a phase bit,
+  per-ring abort, interrupt, context release.
 - Key memory of 4,096 lines in sixteen banks with owner tags, zeroed faulting
   reads, dropped foreign writes, reset and release sweeps.
 - AXI4 manager with sixteen bursts in flight, read data interleaved across IDs,
@@ -55,19 +58,23 @@ The behaviour at the ports and registers is specified in
 
 ## Building and testing
 
-The test command is `make test`. `.ci/run` installs what the checks need and
-runs `make lint`, `make test`, `make elab` and `make mutants`.
+The test command is `make test`. `.ci/run` installs what the checks need,
+runs `make lint`, `make test`, `make formal`, `make elab` and `make mutants`
+side by side with a log each in `build/ci`, and then `make coverage`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | the reference model's own checks, the lane and address generator unit tests, and every top-level test in the simulator and in Verilator |
+| `make test` | the reference model's own checks, the unit tests, and every top-level test in the simulator and in Verilator at every build the tests use (one to sixteen cores); a test whose two runs end on different cycles or differ on the manager port fails |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make formal` | the SymbiYosys proofs and the constant-time miter in simulation |
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each run against its test |
 | `make model` | the Murphi models of the network and key bank (outside CI) |
 | `make synth` | synthesis and timing of the default build at the ASAP7 slow corner (outside CI) |
+| `make pnr` | synthesis, layout and the equivalence proof of every block in `syn/blocks.mk`, then their table (outside CI, see [doc/layout.rst](doc/layout.rst)) |
+| `make equiv` | the equivalence proofs of the routed netlists that `make pnr` left (outside CI) |
+| `make gate` | the synthesized netlist of CORES = 1, LANES = 2 runs `job_n64`, and leaves reset from unknown state with every control output known (outside CI) |
 
 The simulator, synthesis, layout and equivalence tools are named only in
 [tools/](tools/README.rst).
@@ -80,89 +87,119 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | figure | target | measured | make target |
 |---|---|---|---|
 | butterfly utilization, forward NTT, N = 1,024 | at least 85% | 90.1% (1,280 issue cycles over 1,420) | `make test` |
-| the same at LANES = 2 (one core) | reported beside | 94.8% | `make test` (`job_n1024`) |
+| the same at LANES = 2 (one core), two forward NTTs interleaved | reported beside | 99.5% | `make test` (`job_n1024`) |
 | utilization, two NTTs interleaved, N = 64 | at least 60% | 65.8% (96 over 146) | `make test` (`perf_pair_n64`) |
-| the same at LANES = 2 (one core) | reported beside | 80.8% | `make test` (`interleave_pairs_l2`) |
-| the same two figures at LANES = 8 (one core) | reported beside | 69.4% for a forward NTT at N = 1,024 beside a load that steals 30 cycles (81.4% for an INTT alone); 36.9% for two NTTs at N = 64 whose second starts 17 cycles late | `make test` (`lanes8_mixed`, `interleave_pairs_l8`) |
-| cores busy, 64 jobs across the rings, keys resident | at least 90% | 96.0% | `make test` (`multicore_c8`) |
+| the same at LANES = 2 (one core), two NTTs interleaved at N = 256 | reported beside | 93.0% | `make test` (`interleave_pairs_l2`) |
+| the same two figures at LANES = 8 (one core) | reported beside | 65.0% for a forward NTT at N = 1,024 beside a load that steals 29 cycles (81.4% for an INTT alone); 40.3% for two NTTs at N = 64 whose second starts 8 cycles late | `make test` (`lanes8_mixed`, `interleave_pairs_l8`) |
+| cores busy, 64 jobs across the rings, keys resident | at least 90% | 95.8% | `make test` (`multicore_c8`) |
+| cores busy, 64 short jobs, keys resident, N = 64 and N = 256 | reported beside | 94.2% and 96.7% at eight cores; 85.7% and 87.5% at sixteen | `make test` (`busy_short_c8_n64`, `busy_short_c8_n256`, `busy_short_c16_n64`, `busy_short_c16_n256`) |
 | seed wait of a job promoted behind a loading job on another modulus (design-review case 8) | none | 0 cycles for 4 of 4 jobs | `make test` (`dr8_back_to_back`) |
-| cores busy, N = 4,096 with a new modulus per job (design-review case 9) | reported | 96.6%; promoted jobs waited 0 cycles for seeds | `make test` (`dr9_new_modulus`) |
-| host port read rate with one core transforming and every core loading (design-review case 10) | reported beside the same loads alone | 0.825 against 0.848 beats a cycle; lowest core 0.109 beats a cycle, above the review's failure level of 1/17 | `make test` (`dr10_load_during_ntt`) |
-| lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,029 | `make test` (`sr6_small_then_large`) |
+| cores busy, N = 4,096 with a new modulus per job (design-review case 9) | reported | 96.9%; no job waited for its seeds | `make test` (`dr9_new_modulus`) |
+| host port read rate with one core transforming and every core loading (design-review case 10) | reported beside the same loads alone | 0.839 against 0.890 beats a cycle; lowest core 0.096 beats a cycle, above the review's failure level of 1/17 | `make test` (`dr10_load_during_ntt`) |
+| lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,085 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
-| lines and branches of the RTL covered (builds of one and two cores), test-plan cover points | at least 90% each, every cover point | 99.5% of lines, 98.3% of branches, 31 of 31 cover points | `make coverage` |
-| proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 17 of 17 tasks pass: the core miter to depth 9, key isolation to depths 8 and 11, the multiplier complete at depth 10, the others unbounded | `make formal` |
+| lines and branches of the RTL covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.6% of lines, 98.7% of branches, 31 of 31 cover points | `make coverage` |
+| proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | FORMAL_RESULT | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,145,321 cells (461,417 registers) besides the RAM
-macros. After two rounds of pipelining, ten units meet the clock and four miss
-it; the estimate of the whole with layout wires misses by 217 ps:
+(`make synth`) gives 2,438,378 cells (485,718 registers) besides the RAM
+macros. Every unit meets the clock, and the estimate of the whole with layout
+wires meets it with 54 ps to spare. The lane takes nine cycles in every mode,
+seven of them in the Montgomery multiplier, and the twiddle store answers a
+lookup in ten.
 
 | unit | cells | worst slack (ps) |
 |---|---|---|
-| lane | 345,760 | -377 |
-| compute pipeline | 234,128 | +708 |
-| sequencer | 95,376 | +331 |
-| scratchpad | 26,824 | +946 |
-| twiddle store | 508,360 | -298 |
-| mover | 102,544 | +454 |
-| key port | 142,492 | +90 |
-| network | 239,297 | -51 |
-| key memory | 355,923 | +138 |
-| DMA | 61,602 | -133 |
-| dispatcher | 17,213 | +272 |
-| host registers | 6,608 | +736 |
+| lane | 485,696 | +638 |
+| compute pipeline | 234,664 | +543 |
+| sequencer | 93,440 | +265 |
+| scratchpad | 26,824 | +1,009 |
+| twiddle store | 632,392 | +835 |
+| mover | 102,528 | +454 |
+| key port | 146,016 | +625 |
+| network | 233,185 | +574 |
+| key memory | 383,747 | +267 |
+| DMA | 65,025 | +67 |
+| dispatcher | 19,172 | +396 |
+| host registers | 6,555 | +948 |
+
+Every block is laid out alone from the one flow configuration and SDC in
+`syn/` (`make pnr`, [doc/layout.rst](doc/layout.rst)), at or under 40,000
+cells where its size allows. All seventeen blocks route every net with no
+router violation, meet setup and hold at the slow (WC) and fast (BC) corners
+at 400 MHz with their reset pins timed, and are proved equal to their RTL.
+Slacks are in ps.
+
+| block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
+|---|---|---|---|---|---|---|
+| host registers | CORES = 8, LANES = 4 | 6,449 | 1,194 | 87 | 1,354 | 40 |
+| sequencer | default | 11,643 | 625 | 54 | 1,362 | 23 |
+| scratchpad, 48 register-file macros | default | 3,841 | 915 | 57 | 1,238 | 40 |
+| mover, 5 register-file macros | default | 13,133 | 985 | 58 | 1,523 | 23 |
+| key port | default | 18,631 | 1,406 | 50 | 1,731 | 22 |
+| lane | default | 15,387 | 832 | 77 | 1,450 | 35 |
+| compute pipeline | LANES = 1 | 26,434 | 1,192 | 55 | 1,742 | 25 |
+| twiddle store (laid out whole) | LANES = 1 | 44,139 | 1,181 | 77 | 1,640 | 34 |
+| DMA command queue | CORES = 8 | 7,106 | 525 | 78 | 1,030 | 34 |
+| DMA issue stage | CORES = 8 | 22,081 | 503 | 65 | 1,058 | 23 |
+| DMA read path, 8 register-file macros | CORES = 8 | 8,576 | 596 | 76 | 1,071 | 17 |
+| DMA write path, 8 register-file macros | CORES = 8 | 18,576 | 309 | 75 | 933 | 18 |
+| DMA network port | CORES = 8 | 10,381 | 977 | 65 | 1,247 | 31 |
+| network request plane | as at CORES = 1 | 26,698 | 948 | 76 | 1,507 | 34 |
+| network response plane (laid out whole) | 17 inputs at any size | 86,558 | 575 | 80 | 1,336 | 37 |
+| key bank, 2 RAM macros | default | 23,346 | 1,005 | 74 | 1,537 | 19 |
+| dispatcher | CORES = 8 | 19,752 | 734 | 73 | 1,160 | 33 |
+
+The synthesized netlist of CORES = 1, LANES = 2 (657,516 cells) passes
+`job_n64` in the simulator and, started from unknown state, leaves reset with
+every valid, ready, irq and AXI handshake output known (`make gate`).
 
 ## Known issues
 
 Each line names a gap and its reason. Tests that fail stay in the suite and
 are listed in `dv/known_failures.txt`.
 
-- Timing at 400 MHz is not met in synthesis after two attempts (`make synth`,
-  table above). The lane and the twiddle store miss by 377 and 298 ps, both at
-  the register after the first 16 x 16 partial products of the Montgomery
-  multiplier. Timed with pin loads only, those paths meet with 302 and 381 ps
-  to spare, so the miss is the wire estimate of a 2.1 million cell netlist.
-  Meeting it needs another multiplier stage, which changes the lane latency.
-  The DMA misses by 133 ps on its landing-credit path, from the issue stage's
-  credit take through the issue arbiter and the reserved-length select to the
-  read path's destination address; a fix computes each core's credit count
-  with and without its reserved length ahead of arbitration. The network
-  misses by 51 ps at a request-plane arbiter's last-winner register; the same
-  unit met by 47 ps in the run before the mover's landing buffer moved to RAM,
-  so the figure moves with the netlist around it.
-- Layout (`make pnr`), equivalence of netlists to the RTL and the gate-level
-  run from unknown state have not been run.
-- Synthesis runs with its memory limit raised to 16,384 bits. It was raised
-  for the mover's landing buffer, which now sits behind the RAM wrapper; no
-  run has checked whether another array still needs it.
-- The dispatcher keeps one control command (descriptor read or completion
-  write) in flight, which costs two host round trips per job. Cores busy still
-  measures 96.0%.
-- Verilator runs only the tests whose build has at most two cores, because
-  its compile time at eight or sixteen cores is long (over 30 minutes at 16
-  cores on a loaded machine). At eight cores the two simulators were seen to
-  differ by a few cycles on one seed, which points at testbench ordering and
-  has not been traced.
-- Coverage counts only code that the one- and two-core builds elaborate.
+- Two timing margins are small (`make synth`): the DMA meets the clock by
+  67 ps, on a 42-level path from the command queue's acceptance through the
+  landing-credit checks and the issue arbiter, and the estimate of the whole
+  by 54 ps. A unit's figure moves by up to about 100 ps from one netlist to
+  the next, as the key memory and the dispatcher did before their last
+  change.
+- Two blocks are laid out whole past 40,000 cells (`make pnr`). The network's
+  response plane has 17 inputs at any size (86,558 cells). The twiddle store
+  is 44,139 cells at LANES = 1, because its two seed tables of exactly 4,096
+  bits each stay in flops below the RAM wrapper's macro threshold. The exec
+  twiddle FIFOs at LANES = 8 sit at the same threshold.
+- Layout of a whole core, of the top level or of the full design has not been
+  run, and no DRC or LVS deck beyond the router's own check.
+- Cores busy with 64 short jobs at sixteen cores is 85.7% at N = 64 and 87.5%
+  at N = 256, below the 90% stated for the default build (table above).
 - A job started on an idle core can wait for its own seeds, because their
-  fetch is served at lower priority behind the job's own HLOAD. In
-  `dr9_new_modulus` one job of eight waited 37 cycles. Jobs promoted from
-  pending never waited.
-- The proofs are bounded where `doc/formal.rst` says so: the core's
-  constant-time miter to depth 9 from reset, key isolation behind the network
-  to depth 8 and at the bank alone to depth 11, both starting after the reset
-  sweep. The constant-time miter never reaches the RAM part of the mover's
-  landing FIFO at that depth.
+  fetch is served at lower priority behind the job's own HLOAD. One job of
+  eight once waited 37 cycles in `dr9_new_modulus`; none waited in the last
+  run. Jobs promoted from pending never waited.
 - The key bank's sweep reads the release context from its port in every
   cycle, so the key memory must hold it for the whole sweep (asserted in the
   bank's checker).
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- Test harnesses repeat code: the constant-time miter's formal harness and
-  its simulation testbench share their stimulus by copy, and so do the two
-  key-isolation harnesses.
+- `make formal` takes about 20 minutes, nearly all of it the core's
+  constant-time proof, which is one process. The key-isolation cover starts
+  after the reset sweep, while the proofs themselves start from reset.
+- The simulators were once seen to differ by a few cycles at eight cores on
+  a seed that was not recorded. It did not recur at the tests' own seeds or
+  at 15 others. Two testbench races on host-memory controls were fixed, and
+  `make test` now fails any test on which the simulators disagree.
+- Untested cases: a key fault and a DMA fault reaching the sequencer in the
+  same cycle (the order between them is decided by instruction index, and no
+  test makes them meet), and a host that consumes a completion entry before
+  its write response has arrived (the untimed model cannot). The checkers'
+  extra cover property of a descriptor-read choice meeting a drop in the same
+  cycle is not hit.
+- The testbench's check that an aborted job's completion waits for its bursts
+  is kept per ring, so `ctl_abort` arms it only in rounds where the aborted
+  ring holds one job.
