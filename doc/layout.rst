@@ -32,7 +32,7 @@ Blocks
    * - host registers
      - ``apy_host_regs``
      - CORES = 8, LANES = 4
-     - 6,449
+     - 6,465
    * - sequencer
      - ``apy_seq``
      - default
@@ -222,8 +222,9 @@ Results
 The table is the output of ``make pnr`` on the tree of this commit, with
 slacks in ps. The key port's RTL changed during the run, so it was laid out
 again alone (``make pnr PNR_BLOCKS=apy_keyport``) and its row is from that
-run. The twiddle store's row is from a run of that block alone at LANES = 1
-(``make pnr-block PNR_BLOCK=apy_twiddle``). The routed cells column counts the routed block without fill, taps and
+run. The twiddle store's row is from a run of that block alone at LANES = 1,
+and the host registers' row from a run after the version field changed
+(``make pnr-block PNR_BLOCK=apy_twiddle`` and ``PNR_BLOCK=apy_host_regs``). The routed cells column counts the routed block without fill, taps and
 macros, hold buffers included. The layout column is the time of the
 flow alone in minutes, without synthesis and the proof. The whole run took
 18 minutes on three cores.
@@ -244,16 +245,16 @@ flow alone in minutes, without synthesis and the proof. The whole run took
      - layout min
      - result
    * - ``apy_host_regs``
-     - 6,449
-     - 9,363
-     - 1194.3
-     - 87.4
-     - 1354.1
-     - 39.5
+     - 6,465
+     - 9,384
+     - 1101.2
+     - 80.3
+     - 1301.6
+     - 37.0
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
      - pass
    * - ``apy_seq``
      - 11,643

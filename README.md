@@ -135,7 +135,7 @@ Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
-| host registers | CORES = 8, LANES = 4 | 6,449 | 1,194 | 87 | 1,354 | 40 |
+| host registers | CORES = 8, LANES = 4 | 6,465 | 1,101 | 80 | 1,302 | 37 |
 | sequencer | default | 11,643 | 625 | 54 | 1,362 | 23 |
 | scratchpad, 48 register-file macros | default | 3,841 | 915 | 57 | 1,238 | 40 |
 | mover, 5 register-file macros | default | 13,133 | 985 | 58 | 1,523 | 23 |
