@@ -105,7 +105,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,438,378 cells (485,718 registers) besides the RAM
+(`make synth`) gives 2,438,404 cells (485,718 registers) besides the RAM
 macros. Every unit meets the clock, and the estimate of the whole with layout
 wires meets it with 54 ps to spare. The lane takes nine cycles in every mode,
 seven of them in the Montgomery multiplier, and the twiddle store answers a
@@ -123,8 +123,8 @@ lookup in ten.
 | network | 233,185 | +574 |
 | key memory | 383,747 | +267 |
 | DMA | 65,025 | +67 |
-| dispatcher | 19,172 | +396 |
-| host registers | 6,555 | +948 |
+| dispatcher | 19,172 | +387 |
+| host registers | 6,581 | +964 |
 
 Every block is laid out alone from the one flow configuration and SDC in
 `syn/` (`make pnr`, [doc/layout.rst](doc/layout.rst)), at or under 40,000
