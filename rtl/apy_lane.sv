@@ -23,8 +23,6 @@ module apy_lane (
   // Adder words hold a sum of three 33-bit rows
   localparam int unsigned SUM_W = 35;
   localparam int unsigned BLOCK_W = 8;
-  localparam int unsigned BLOCKS = (SUM_W + BLOCK_W - 1) / BLOCK_W;
-  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
 
   // Two sum units of four adders each, one on the inputs and one on the
   // product: x + y, x + y - q, x - y and x - y + q
@@ -108,35 +106,17 @@ module apy_lane (
   logic out_valid_q;
   lane_out_t out_data_q;
 
-  // Carry-select adders in blocks of eight bits. Synthesis rebuilds a whole
-  // `+` to its own timing guess, which leaves nothing for the wires of the
-  // full chip, so the block sums are kept and only the selects chain.
+  // Carry-select adders
   for (genvar adder = 0; adder < ADDERS; adder++) begin : g_adder
-    logic [PAD_W-1:0] x_pad;
-    logic [PAD_W-1:0] y_pad;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_W-1:0] sum_pad;
-    logic [BLOCKS:0] block_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] plain;
-    (* keep *) logic [BLOCKS-1:0][BLOCK_W:0] carried;
-
-    assign x_pad = PAD_W'(adder_x[adder]);
-    assign y_pad = PAD_W'(adder_y[adder]);
-    assign block_carry[0] = adder_carry_in[adder];
-
-    for (genvar block = 0; block < BLOCKS; block++) begin : g_block
-      assign plain[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
-          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]);
-      assign carried[block] = (BLOCK_W + 1)'(x_pad[block*BLOCK_W+:BLOCK_W]) +
-          (BLOCK_W + 1)'(y_pad[block*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(1);
-      assign sum_pad[block*BLOCK_W+:BLOCK_W] = block_carry[block] ?
-          carried[block][BLOCK_W-1:0] : plain[block][BLOCK_W-1:0];
-      assign block_carry[block+1] = block_carry[block] ?
-          carried[block][BLOCK_W] : plain[block][BLOCK_W];
-    end
-
-    assign adder_sum[adder] = word_t'(sum_pad);
+    apy_csel_add #(
+        .WIDTH  (SUM_W),
+        .BLOCK_W(BLOCK_W)
+    ) u_add (
+        .x       (adder_x[adder]),
+        .y       (adder_y[adder]),
+        .carry_in(adder_carry_in[adder]),
+        .sum     (adder_sum[adder])
+    );
   end
 
   // Differences add the complement and a carry in, in 33 bits where the sign

@@ -1,5 +1,6 @@
 rtl/apy_pkg.sv
 rtl/apy_ram_1r1w.sv
+rtl/apy_csel_add.sv
 rtl/apy_mont_mul.sv
 rtl/apy_lane.sv
 rtl/apy_twiddle.sv
