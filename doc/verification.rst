@@ -137,6 +137,11 @@ needs (cores and lanes).
        ``multicore_c16``
      - 2 to 16 cores
      - keys loaded per ring, then many jobs across eight rings
+   * - ``multicore_c8_held_port``
+     - 8 cores, 4 lanes
+     - a job at N = 4,096 on every core while the host port is held and
+       released under three traffic profiles, with the testbench's port
+       controls written on the edges where host memory answers
    * - ``reset_traffic``
      - 2 cores, 2 lanes
      - reset with jobs running and reads outstanding, then fresh jobs
@@ -307,6 +312,12 @@ memory* and *Reset*.
        completions wrap twice, in profiles 2 and 4
      - each ring's records land in the order its jobs were fetched, which
        on one core is the order they end, with the phase bit of each lap
+   * - ``ctl_read_error_burst``
+     - a descriptor read answered with an error while later reads of the
+       same ring are in flight, on two cores
+     - the failing descriptor and every later one of the ring are dropped,
+       ``SQ_HEAD`` stops before the failing entry, the ring reads ``ERROR``
+       and raises the error interrupt
 
 Where the specification leaves the outcome to timing, the test accepts every
 allowed one. A job submitted with ``maybe`` in the model may or may not be
