@@ -317,7 +317,7 @@ memory* and *Reset*.
        same ring are in flight, on two cores
      - the failing descriptor and every later one of the ring are dropped,
        ``SQ_HEAD`` stops before the failing entry, the ring reads ``ERROR``
-       and raises the error interrupt
+       and raises the error interrupt, and the other ring keeps fetching
 
 Where the specification leaves the outcome to timing, the test accepts every
 allowed one. A job submitted with ``maybe`` in the model may or may not be
