@@ -99,7 +99,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,085 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
-| lines and branches of the RTL covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.6% of lines, 98.7% of branches, 31 of 31 cover points | `make coverage` |
+| lines and branches of the RTL covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.7% of lines, 98.7% of branches, 31 of 31 cover points | `make coverage` |
 | proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 17 of 17 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter by signal correspondence, the multiplier complete at depth 10, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
