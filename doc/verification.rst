@@ -79,10 +79,11 @@ CI (``.ci/run``) runs lint, test, formal, elab and mutants side by side, and
 coverage after test. Each step writes its own log under ``build/ci``, the log
 of every failed step is printed at the end, and any failed step fails the run.
 Test holds the longest path, so it gets every processor and runs its parts in
-parallel, while formal and mutants get half as many each. On a clean clone of
-the release tree on the eight-processor machine the whole run took 22 minutes
-45 seconds, and formal set its length with the core's constant-time proof
-(1,250 s of its 1,349 s).
+parallel, while formal and mutants get half as many each. On a clean clone on
+the eight-processor machine the whole run took 22 minutes 45 seconds, and
+formal set its length with the core's constant-time proof (1,250 s of its
+1,349 s). The run of the release tree took 28 minutes 33 seconds, because
+another run shared the machine for its first ten minutes.
 
 Top-level tests
 ---------------

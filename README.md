@@ -188,7 +188,8 @@ are listed in `dv/known_failures.txt`.
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
 - `make formal` takes about 20 minutes, nearly all of it the core's
-  constant-time proof, which is one process. The key-isolation cover starts
+  constant-time proof, which is one process, and it sets the length of CI
+  (22 to 29 minutes on the eight-processor machine). The key-isolation cover starts
   after the reset sweep, while the proofs themselves start from reset.
 - The simulators were once seen to differ by a few cycles at eight cores on
   a seed that was not recorded. It did not recur at the tests' own seeds or
