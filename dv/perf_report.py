@@ -479,7 +479,8 @@ def main():
                             if not run["passed"])
             # The runner fails any test whose two simulators disagree, so the
             # figures take one simulator's runs and count no sample twice
-            default = [run for run in runs if run["passed"] and run["simulator"] == "sim"
+            sim_runs = [run for run in runs if run["simulator"] == "sim"]
+            default = [run for run in sim_runs if run["passed"]
                        and run["cores"] == DEFAULT_CORES and run["lanes"] == DEFAULT_LANES]
             if failed:
                 details.append("Runs left out because they did not pass: " + ", ".join(failed))
@@ -504,7 +505,7 @@ def main():
                     details.append(f"  {test:24s} {simulator:10s} {weight:5d} samples, "
                                    f"{min(values)} to {max(values)}")
             for case in REVIEW_CASES:
-                case_rows, case_details = case([run for run in runs if run["simulator"] == "sim"])
+                case_rows, case_details = case(sim_runs)
                 for row in case_rows:
                     add_row(row.name, row.description, row.target, row.measured,
                             row.result == "pass", row.samples, reported=row.result == "reported")
