@@ -1,7 +1,8 @@
 // Montgomery product a * b * 2^-WIDTH mod q over seven stages, one product a
 // cycle. The datapath is 32 bits wide, and the proofs build it at 12.
 // Each 32x32 product is split into 16x16 partial products, and each of those
-// is an AND array reduced to two rows (sum and carry) by 4:2 steps. The rows
+// is an AND array reduced to two rows (sum and carry) by 4:2 steps
+// (apy_mul_half). The rows
 // are registered as they are, so a multiply stage holds no carry chain, and
 // the stage after it adds them with carry-select adders. One operand must
 // be in [0, q) and the other in [0, 2q), which keeps t below 2q, and a final
@@ -31,7 +32,6 @@ module apy_mont_mul #(
   localparam int unsigned SUM_W = WIDTH + 3;
   localparam int unsigned ADD_W = HALF_W + SUM_W;
   localparam int unsigned BLOCK_W = 8;
-  localparam int unsigned TREE_ROWS = 2 ** $clog2(HALF_W);
 
   typedef logic [SUM_W-1:0] word_t;
   typedef logic [ADD_W-1:0] add_word_t;
@@ -60,36 +60,6 @@ module apy_mont_mul #(
     result.carry_row = ((x & y) | (x & z) | (y & z)) << 1;
     return result;
   endfunction
-
-  // Partial product of two halves. Every intermediate row is at most the
-  // product, so no carry leaves the word and the two rows add up exactly.
-  function automatic rows_t multiply_half(input logic [HALF_W-1:0] x, input logic [HALF_W-1:0] y);
-    word_t rows[TREE_ROWS];
-    logic [TREE_ROWS-1:0] y_wide;
-    logic [HALF_W-1:0] row_bits;
-    word_pair_t first;
-    word_pair_t second;
-    rows_t result;
-    y_wide = TREE_ROWS'(y);
-    for (int unsigned row = 0; row < TREE_ROWS; row++) begin
-      row_bits  = x & {HALF_W{y_wide[row]}};
-      rows[row] = word_t'(row_bits) << row;
-    end
-
-    // 4:2 steps, halving the rows each level
-    for (int unsigned count = TREE_ROWS; count > 2; count = count / 2) begin
-      for (int unsigned group = 0; group < count / 4; group++) begin
-        first = compress(rows[4*group], rows[4*group+1], rows[4*group+2]);
-        second = compress(first.sum_row, first.carry_row, rows[4*group+3]);
-        rows[2*group] = second.sum_row;
-        rows[2*group+1] = second.carry_row;
-      end
-    end
-    result.sum_row   = rows[0][WIDTH-1:0];
-    result.carry_row = rows[1][WIDTH-1:0];
-    return result;
-  endfunction
-
 
   // Six words to two rows: three levels of 3:2
   function automatic word_pair_t compress_six(input word_t w0, input word_t w1, input word_t w2,
@@ -200,6 +170,35 @@ module apy_mont_mul #(
     );
   end
 
+  // Partial products, each a pair of rows
+  localparam int unsigned PP_AB_LOW = 0;
+  localparam int unsigned PP_AB_CROSS0 = 1;
+  localparam int unsigned PP_AB_CROSS1 = 2;
+  localparam int unsigned PP_AB_HIGH = 3;
+  localparam int unsigned PP_M_LOW = 4;
+  localparam int unsigned PP_M_CROSS0 = 5;
+  localparam int unsigned PP_M_CROSS1 = 6;
+  localparam int unsigned PP_MQ_LOW = 7;
+  localparam int unsigned PP_MQ_CROSS0 = 8;
+  localparam int unsigned PP_MQ_CROSS1 = 9;
+  localparam int unsigned PP_MQ_HIGH = 10;
+  localparam int unsigned PRODUCTS = 11;
+
+  logic [HALF_W-1:0] pp_x[PRODUCTS];
+  logic [HALF_W-1:0] pp_y[PRODUCTS];
+  rows_t pp_rows[PRODUCTS];
+
+  for (genvar pp = 0; pp < PRODUCTS; pp++) begin : g_product
+    apy_mul_half #(
+        .HALF_W(HALF_W)
+    ) u_mul (
+        .x        (pp_x[pp]),
+        .y        (pp_y[pp]),
+        .sum_row  (pp_rows[pp].sum_row),
+        .carry_row(pp_rows[pp].carry_row)
+    );
+  end
+
   // Valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,12 +209,21 @@ module apy_mont_mul #(
   end
 
   // Stage 1
+  assign pp_x[PP_AB_LOW] = a[HALF_W-1:0];
+  assign pp_y[PP_AB_LOW] = b[HALF_W-1:0];
+  assign pp_x[PP_AB_CROSS0] = a[HALF_W-1:0];
+  assign pp_y[PP_AB_CROSS0] = b[WIDTH-1:HALF_W];
+  assign pp_x[PP_AB_CROSS1] = a[WIDTH-1:HALF_W];
+  assign pp_y[PP_AB_CROSS1] = b[HALF_W-1:0];
+  assign pp_x[PP_AB_HIGH] = a[WIDTH-1:HALF_W];
+  assign pp_y[PP_AB_HIGH] = b[WIDTH-1:HALF_W];
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      ab_low_s1 <= multiply_half(a[HALF_W-1:0], b[HALF_W-1:0]);
-      ab_cross0_s1 <= multiply_half(a[HALF_W-1:0], b[WIDTH-1:HALF_W]);
-      ab_cross1_s1 <= multiply_half(a[WIDTH-1:HALF_W], b[HALF_W-1:0]);
-      ab_high_s1 <= multiply_half(a[WIDTH-1:HALF_W], b[WIDTH-1:HALF_W]);
+      ab_low_s1 <= pp_rows[PP_AB_LOW];
+      ab_cross0_s1 <= pp_rows[PP_AB_CROSS0];
+      ab_cross1_s1 <= pp_rows[PP_AB_CROSS1];
+      ab_high_s1 <= pp_rows[PP_AB_HIGH];
       q_s1 <= q;
       qinv_s1 <= qinv;
     end
@@ -251,15 +259,21 @@ module apy_mont_mul #(
   end
 
   // Stage 3: only the low halves of the cross products reach m
-  assign m_cross0_full = multiply_half(t_low_copy_s2, qinv_s2[WIDTH-1:HALF_W]);
-  assign m_cross1_full = multiply_half(t_low_s2[WIDTH-1:HALF_W], qinv_copy_s2);
+  assign pp_x[PP_M_LOW] = t_low_s2[HALF_W-1:0];
+  assign pp_y[PP_M_LOW] = qinv_s2[HALF_W-1:0];
+  assign pp_x[PP_M_CROSS0] = t_low_copy_s2;
+  assign pp_y[PP_M_CROSS0] = qinv_s2[WIDTH-1:HALF_W];
+  assign pp_x[PP_M_CROSS1] = t_low_s2[WIDTH-1:HALF_W];
+  assign pp_y[PP_M_CROSS1] = qinv_copy_s2;
+  assign m_cross0_full = pp_rows[PP_M_CROSS0];
+  assign m_cross1_full = pp_rows[PP_M_CROSS1];
   assign adder_x[ADD_T_HIGH] = add_word_t'(ab_high_s2);
   assign adder_y[ADD_T_HIGH] = add_word_t'(t_carry_s2);
   assign adder_carry_in[ADD_T_HIGH] = 1'b0;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      m_low_s3 <= multiply_half(t_low_s2[HALF_W-1:0], qinv_s2[HALF_W-1:0]);
+      m_low_s3 <= pp_rows[PP_M_LOW];
       m_cross0_s3 <= '{
           sum_row: m_cross0_full.sum_row[HALF_W-1:0],
           carry_row: m_cross0_full.carry_row[HALF_W-1:0]
@@ -299,12 +313,21 @@ module apy_mont_mul #(
   end
 
   // Stage 5
+  assign pp_x[PP_MQ_LOW] = m_s4[HALF_W-1:0];
+  assign pp_y[PP_MQ_LOW] = q_s4[HALF_W-1:0];
+  assign pp_x[PP_MQ_CROSS0] = m_copy_s4[HALF_W-1:0];
+  assign pp_y[PP_MQ_CROSS0] = q_copy_s4[WIDTH-1:HALF_W];
+  assign pp_x[PP_MQ_CROSS1] = m_copy_s4[WIDTH-1:HALF_W];
+  assign pp_y[PP_MQ_CROSS1] = q_copy_s4[HALF_W-1:0];
+  assign pp_x[PP_MQ_HIGH] = m_s4[WIDTH-1:HALF_W];
+  assign pp_y[PP_MQ_HIGH] = q_s4[WIDTH-1:HALF_W];
+
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      mq_low_s5 <= multiply_half(m_s4[HALF_W-1:0], q_s4[HALF_W-1:0]);
-      mq_cross0_s5 <= multiply_half(m_copy_s4[HALF_W-1:0], q_copy_s4[WIDTH-1:HALF_W]);
-      mq_cross1_s5 <= multiply_half(m_copy_s4[WIDTH-1:HALF_W], q_copy_s4[HALF_W-1:0]);
-      mq_high_s5 <= multiply_half(m_s4[WIDTH-1:HALF_W], q_s4[WIDTH-1:HALF_W]);
+      mq_low_s5 <= pp_rows[PP_MQ_LOW];
+      mq_cross0_s5 <= pp_rows[PP_MQ_CROSS0];
+      mq_cross1_s5 <= pp_rows[PP_MQ_CROSS1];
+      mq_high_s5 <= pp_rows[PP_MQ_HIGH];
       t_high_s5 <= t_high_s4;
       t_nonzero_s5 <= t_nonzero_s4;
       q_s5 <= q_s4;
