@@ -352,6 +352,53 @@ def test_first_fault_line_is_lowest_of_earliest_instruction():
     assert mask[3] == 0xFFFFFFFF and mask[4] == 0
 
 
+def test_parked_completions_and_early_consumption():
+    scenario = Scenario("parked", 1)
+    scenario.setup_ring(0, context=1, size=1)
+    scenario.park_completions(0)
+    job = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0)], q=7681)
+    scenario.submit(0, [job, job])
+    scenario.submit(0, [job, job])
+    block = scenario.block
+    assert block.read(0x124) == 2 and block.read(0x128) == 0 and block.written(0) == 2
+    assert not block.irq_status and not block.read(0x11C) & 0x2
+
+    # CQ_HEAD ahead of CQ_TAIL frees exactly one entry
+    scenario.consume(0, 1)
+    assert block.read(0x124) == 3 and block.read(0x128) == 0 and block.written(0) == 3
+    scenario.unpark_completion(0)
+    assert block.read(0x128) == 1 and block.irq_status == 1
+    phases = [record.phase for _, record in block.completions]
+    assert phases == [1, 1, 0]
+    try:
+        scenario.park_completions(0, on=False)
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("parking ended with responses still parked")
+
+
+def test_kload_issued_past_a_store_error_counts():
+    scenario = Scenario("past_error", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    job = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0), KLOAD(1, 40)], q=7681)
+    scenario.error_range(job.buffers[1], job.buffers[1] + 255, 2)
+    try:
+        scenario.submit(0, [job])
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("a KLOAD after a bus error must be refused without past_error")
+    scenario = Scenario("past_error", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    job = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0), KLOAD(1, 40)], q=7681)
+    scenario.error_range(job.buffers[1], job.buffers[1] + 255, 2)
+    scenario.submit(0, [job], past_error=1)
+    record = scenario.block.completions[-1][1]
+    assert (record.status, record.index) == (3, 1)
+    assert (record.fault_count, record.fault_line, record.fault_line_valid) == (4, 40, 1)
+
+
 def ring_block():
     block = Block()
     block.settle()
@@ -557,7 +604,7 @@ def check_vector_folder(folder):
         address, data, mask = line.split()
         assert len(address) == 16 and len(data) == 64 and len(mask) == 64
         assert int(address, 16) % 32 == 0
-    shapes = {"W": 2, "R": 3, "P": 4, "I": 1, "D": 1, "X": 0}
+    shapes = {"W": 2, "R": 3, "P": 4, "M": 4, "I": 1, "D": 1, "X": 0}
     for line in open(os.path.join(folder, "regs.txt")):
         fields = line.split()
         if not fields or fields[0] == "#":

@@ -89,20 +89,23 @@ class Ring:
     held: bool = False
     # Jobs that may or may not have been fetched, so the pointers are unknown
     uncertain: bool = False
+    # Completion writes whose responses the testbench parks, and how many
+    # records are written but wait for their response (CQ_TAIL stays behind)
+    parked: bool = False
+    cq_waiting: int = 0
 
     def entries(self):
         return 1 << self.size
 
     def idle(self):
         # Jobs finish at once in this model unless the scenario holds them.
-        return not self.held
+        return not self.held and self.cq_waiting == 0
 
     def can_fetch(self):
+        # CQ_HEAD may pass CQ_TAIL, so the reservation is counted from CQ_HEAD alone
         if not self.enabled or self.error or self.sq_tail == self.sq_head:
             return False
-        in_flight = (self.sq_head - self.cq_tail) & POINTER_MASK
-        used = (self.cq_tail - self.cq_head) & POINTER_MASK
-        return in_flight < self.entries() - used
+        return (self.sq_head - self.cq_head) & POINTER_MASK < self.entries()
 
 
 @dataclass
@@ -144,6 +147,7 @@ class Block:
         self.fate = [None] * RINGS
         self.partial = [False] * RINGS
         self.maybe = [False] * RINGS
+        self.past_error = [0] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -152,6 +156,29 @@ class Block:
         self.reset_sweep = False
         self.release_sweep = False
         self.advance()
+
+    def park(self, ring_index, on):
+        """Completion responses of the ring wait from now on until let go one by one."""
+        ring = self.rings[ring_index]
+        if not on and ring.cq_waiting:
+            raise AmbiguousTest(f"ring {ring_index} still has parked completion responses")
+        ring.parked = on
+
+    def unpark(self, ring_index):
+        """The response of the ring's oldest waiting record arrives, OKAY."""
+        ring = self.rings[ring_index]
+        if not ring.cq_waiting:
+            raise ValueError(f"ring {ring_index} has no parked completion response")
+        ring.cq_waiting -= 1
+        ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
+        self.irq_status |= 1 << ring_index
+        self.irq_unknown &= ~(1 << ring_index)
+        self.advance()
+
+    def written(self, ring_index):
+        """Completion records written so far, their responses arrived or not."""
+        ring = self.rings[ring_index]
+        return (ring.cq_tail + ring.cq_waiting) & POINTER_MASK
 
     def waited_for(self, ring):
         """The testbench saw every completion of this ring."""
@@ -356,7 +383,7 @@ class Block:
             partial = (bool(fate) and self.partial[ring_index]) or maybe
             self.hostmem.track(accesses)
             self.hostmem.cut(partial)
-            outcome = self.core.run(descriptor, ring.context)
+            outcome = self.core.run(descriptor, ring.context, self.past_error[ring_index])
             self.hostmem.cut(False)
             self.hostmem.track(None)
             if fate:
@@ -387,12 +414,19 @@ class Block:
             ring.held = True
         if fate == "reset" and not maybe:
             return
-        record.phase = 1 if ((ring.cq_tail >> ring.size) & 1) == 0 else 0
-        address = ring.cq_base + 32 * (ring.cq_tail % ring.entries())
+        count = self.written(ring_index)
+        record.phase = 1 if ((count >> ring.size) & 1) == 0 else 0
+        address = ring.cq_base + 32 * (count % ring.entries())
         self.hostmem.cut(maybe)
         failed = self.hostmem.write(address, record.encode(), record.mask(), error_allowed=True)
         self.hostmem.cut(False)
         self.completions.append((ring_index, record))
+        if ring.parked:
+            if failed or maybe:
+                raise AmbiguousTest("a parked completion response meets an error or an "
+                                    "uncertain fetch")
+            ring.cq_waiting += 1
+            return
         ring.cq_tail = (ring.cq_tail + 1) & POINTER_MASK
         if maybe:
             ring.uncertain = True

@@ -138,7 +138,13 @@ class Core:
         self.hostmem = hostmem
         self.keymem = keymem
 
-    def run(self, descriptor, context):
+    def run(self, descriptor, context, past_error=0):
+        """Run one job.
+
+        past_error is the number of instructions after a failing HLOAD that
+        the test knows to have issued before its error came back. They must
+        be KLOADs, whose faults then count.
+        """
         d = descriptor
         n = 1 << d.log2n
         q = d.q
@@ -213,10 +219,11 @@ class Core:
             elif op == OP_HLOAD:
                 address = host_address(d, instruction)
                 if self.hostmem.error_at(address, 4 * n):
-                    self._quiet_after(program, k, d, written)
                     outcome.status = STATUS_BUS_ERROR
                     outcome.index = k
                     outcome.executed.append((k, str(instruction), "bus error"))
+                    first_fault_lines = self._past_error(program, k, past_error, d, written,
+                                                         outcome, context, first_fault_lines)
                     break
                 slots[instruction.d] = bytes_to_words(self.hostmem.read(address, 4 * n))
             elif op == OP_HSTORE:
@@ -277,10 +284,13 @@ class Core:
                     first_fault_lines = faults
             if bus_error:
                 # The transfer's other bursts complete, nothing later issues
-                self._quiet_after(program, k, d, written)
                 outcome.status = STATUS_BUS_ERROR
                 outcome.index = k
                 outcome.executed.append((k, str(instruction), "bus error"))
+                for slot in slots_written(instruction):
+                    written[slot] = True
+                first_fault_lines = self._past_error(program, k, past_error, d, written,
+                                                     outcome, context, first_fault_lines)
                 break
             note = f"faults {len(faults)}" if faults else ""
             outcome.executed.append((k, str(instruction), note))
@@ -289,6 +299,37 @@ class Core:
             outcome.fault_line_valid = 1
             outcome.fault_line = min(first_fault_lines)
         return outcome
+
+    def _past_error(self, program, failing, past_error, descriptor, written, outcome, context,
+                    first_fault_lines):
+        """Run the KLOADs known to issue before the error returns; check the rest stay quiet."""
+        n = 1 << descriptor.log2n
+        issued = program[failing + 1:failing + 1 + past_error]
+        if len(issued) < past_error:
+            raise ValueError("fewer instructions after the bus error than issued")
+        for later, instruction in enumerate(issued, failing + 1):
+            if instruction.opcode != OP_KLOAD or illegal_reason(instruction, descriptor, written):
+                raise AmbiguousTest("only legal KLOADs are known to issue past a bus error")
+            outcome.key_ranges.append(key_range(instruction, n))
+            faults = self._key_read(outcome, instruction, n, context)
+            if faults:
+                outcome.fault_count = min(FAULT_COUNT_MAX, outcome.fault_count + len(faults))
+                if first_fault_lines is None:
+                    first_fault_lines = faults
+            outcome.executed.append((later, str(instruction),
+                                     f"issued before the error, faults {len(faults)}"))
+        self._quiet_after(program, failing, descriptor, written, skip=past_error)
+        return first_fault_lines
+
+    def _key_read(self, outcome, instruction, n, context):
+        """Key reads of a KLOAD whose data no later instruction uses; faulting lines."""
+        faults = []
+        for i in range(n // 16):
+            line = instruction.line + i
+            self._touch(outcome, line, False)
+            if self.keymem.read(line, context)[1]:
+                faults.append(line)
+        return faults
 
     def _touch(self, outcome, line, write):
         entry = outcome.key_lines.setdefault(line, [int(self.keymem.tags[line]), False])
@@ -306,12 +347,13 @@ class Core:
             for slot in slots_written(instruction):
                 written[slot] = True
 
-    def _quiet_after(self, program, failing, descriptor, written):
+    def _quiet_after(self, program, failing, descriptor, written, skip=0):
         """Later instructions that may issue before the error returns must show nothing."""
         written = list(written)
-        for slot in slots_written(program[failing]):
-            written[slot] = True
-        for instruction in program[failing + 1:]:
+        for instruction in program[failing:failing + 1 + skip]:
+            for slot in slots_written(instruction):
+                written[slot] = True
+        for instruction in program[failing + 1 + skip:]:
             if hazard(program[failing], instruction):
                 return
             if instruction.opcode in VISIBLE or illegal_reason(instruction, descriptor, written):

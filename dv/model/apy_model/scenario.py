@@ -33,6 +33,13 @@ TB_WATCH_HIGH_LO = 0x10028
 TB_WATCH_HIGH_HI = 0x1002C
 TB_WATCH_ADD = 0x10030
 TB_WATCH_ARM = 0x10034
+TB_PARK = 0x10038
+TB_UNPARK = 0x1003C
+TB_DELAY = 0x10040
+TB_MEET = 0x10044
+TB_PARK_ON = 1 << 8
+TB_DELAY_ON = 1 << 31
+TB_MEET_SEEN = 1 << 31
 TB_PORT_FROZEN = 1 << 0
 TB_HOLD_READS = 1 << 24
 TB_HOLD_WRITES = 1 << 25
@@ -268,7 +275,7 @@ class Scenario:
                   self._timeout(ring))
         self.block.settle()
 
-    def submit(self, ring, jobs, fate=None, partial=False, maybe=False):
+    def submit(self, ring, jobs, fate=None, partial=False, maybe=False, past_error=0):
         """Queue jobs and ring the doorbell.
 
         With fate "abort" or "reset" the jobs must still be running when the
@@ -282,6 +289,10 @@ class Scenario:
         fate "reset" may or may not end first. Their host writes and
         completions are optional, and the ring's SQ_HEAD and CQ_TAIL can only
         be waited for through wait_idle until it is enabled again.
+
+        With past_error, that many KLOADs after an HLOAD that meets a bus
+        error are known to issue before the error comes back, and their
+        faults count.
         """
         if self.block.rings[ring].uncertain:
             raise AmbiguousTest(f"ring {ring} takes no jobs until it is enabled again")
@@ -296,10 +307,12 @@ class Scenario:
         self.block.fate[ring] = fate
         self.block.partial[ring] = partial
         self.block.maybe[ring] = maybe
+        self.block.past_error[ring] = past_error
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
         self.block.fate[ring] = None
         self.block.partial[ring] = False
         self.block.maybe[ring] = False
+        self.block.past_error[ring] = 0
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
@@ -405,6 +418,53 @@ class Scenario:
                 self.tb_write(TB_WATCH_HIGH_LO, high)
                 self.tb_write(TB_WATCH_HIGH_HI, high >> 32)
                 self.tb_write(TB_WATCH_ADD, ring)
+
+    def park_completions(self, ring, on=True):
+        """Completion writes of the ring get their response only through unpark_completion."""
+        self.comment(f"ring {ring}: completion responses {'parked' if on else 'answered'}")
+        self.tb_write(TB_PARK, ring | (TB_PARK_ON if on else 0))
+        self.block.park(ring, on)
+
+    def unpark_completion(self, ring):
+        """Let the response of the oldest parked completion of the ring go, OKAY."""
+        state = self.block.rings[ring]
+        slot = state.cq_tail % state.entries()
+        self.tb_write(TB_UNPARK, ring | slot << 16)
+        self.block.unpark(ring)
+
+    def wait_entry(self, ring, count, timeout=None):
+        """Host software polls completion entry count until its phase bit turns new."""
+        state = self.block.rings[ring]
+        if (self.block.written(ring) - count) & 0xFFFF == 0 or \
+                (self.block.written(ring) - count) & 0xFFFF >= 0x8000:
+            raise ValueError(f"ring {ring} never writes completion {count}")
+        timeout = timeout or self._timeout(ring)
+        phase = 1 if ((count >> state.size) & 1) == 0 else 0
+        address = state.cq_base + 32 * (count % state.entries()) + 4
+        self.commands.append(f"M {address:016x} {phase << 31:08x} {1 << 31:08x} {timeout}")
+        self.budget += timeout
+
+    def delay_range(self, low, high, cycles):
+        """Bursts touching low to high are answered exactly cycles after their AR or last beat.
+
+        The first range added that a burst touches sets its latency.
+        """
+        self.tb_write(TB_WATCH_LOW_LO, low)
+        self.tb_write(TB_WATCH_LOW_HI, low >> 32)
+        self.tb_write(TB_WATCH_HIGH_LO, high)
+        self.tb_write(TB_WATCH_HIGH_HI, high >> 32)
+        self.tb_write(TB_DELAY, TB_DELAY_ON | cycles)
+
+    def clear_delays(self):
+        self.tb_write(TB_DELAY, 0)
+
+    def clear_meetings(self):
+        """Forget the key faults and DMA faults seen meeting at a sequencer so far."""
+        self.tb_write(TB_MEET, 0)
+
+    def expect_meeting(self):
+        """A key fault and a DMA fault have reached one sequencer in one cycle since the clear."""
+        self.commands.append(f"R {TB_MEET:05x} {TB_MEET_SEEN:08x} {TB_MEET_SEEN:08x}")
 
     def arm_watch(self, ring):
         """From here on the ring's watched job may not start a burst or store a byte.
