@@ -65,6 +65,7 @@ module tb_host_mem (
     logic [1:0]      resp;
     longint unsigned due;
     bit              pinned;
+    bit              parked;
   } write_resp_t;
 
   // Gather profile: responses wait until this many bursts are outstanding,
@@ -127,6 +128,16 @@ module tb_host_mem (
   int unsigned watch_ring[$];
   bit watch_armed[RINGS];
 
+  // Completion writes of these rings get their response only when the script
+  // lets it go, so the host can consume an entry ahead of CQ_TAIL
+  bit park_ring[RINGS];
+
+  // Bursts touching a delay range are answered exactly that range's cycles
+  // after their AR or their last write beat
+  logic [63:0] delay_low[$];
+  logic [63:0] delay_high[$];
+  int unsigned delay_cycles[$];
+
   // AXI keeps a presented beat or address stable, so a W beat already valid
   // when an abort is written may still carry its strobes, and an AW or AR
   // already valid still goes out
@@ -143,7 +154,10 @@ module tb_host_mem (
     REQUEST_RELEASE,
     REQUEST_WATCH_ADD,
     REQUEST_WATCH_ARM,
-    REQUEST_ABORT
+    REQUEST_ABORT,
+    REQUEST_PARK,
+    REQUEST_UNPARK,
+    REQUEST_DELAY
   } request_kind_e;
 
   typedef struct {
@@ -180,6 +194,9 @@ module tb_host_mem (
     frozen = 1'b0;
     foreach (watch_armed[ring]) begin
       watch_armed[ring] = 1'b0;
+    end
+    foreach (park_ring[ring]) begin
+      park_ring[ring] = 1'b0;
     end
   end
 
@@ -392,7 +409,16 @@ module tb_host_mem (
         responses.push_back('{serial: writes[0].serial, id: writes[0].id,
                             address: writes[0].address, beats: writes[0].beats,
                             resp: writes[0].resp, due: local_cycle + 64'(latency()),
-                            pinned: writes[0].pinned});
+                            pinned: writes[0].pinned, parked: parked_completion(
+                            writes[0].address)});
+        if (fixed_latency(writes[0].address, writes[0].beats) >= 0) begin
+          responses[responses.size()-1].due = local_cycle + 64'(fixed_latency(
+              writes[0].address, writes[0].beats));
+        end
+        if (responses[responses.size()-1].parked) begin
+          note($sformatf("host memory: response of completion write ID %0d at 0x%016x parked",
+                         writes[0].id, writes[0].address));
+        end
         void'(writes.pop_front());
       end
     end
@@ -431,7 +457,7 @@ module tb_host_mem (
     for (int i = 0; i < responses.size(); i++) begin
       if (responses[i].due <= local_cycle && released(
               responses[i].serial
-          ) && !responses[i].pinned) begin
+          ) && !responses[i].pinned && !responses[i].parked) begin
         ready.push_back(i);
       end
     end
@@ -761,6 +787,80 @@ module tb_host_mem (
     end
   endfunction
 
+  // Parked completion responses
+  function automatic int completion_ring(input logic [63:0] address);
+    foreach (ring_cq_base[ring]) begin
+      if (ring_size[ring] != 0 && address >= ring_cq_base[ring] &&
+          address < ring_cq_base[ring] + (64'(BEAT_BYTES) << ring_size[ring])) begin
+        return ring;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit parked_completion(input logic [63:0] address);
+    int ring;
+    ring = completion_ring(address);
+    return ring >= 0 && park_ring[ring];
+  endfunction
+
+  function automatic void park(input int unsigned ring, input bit on);
+    park_ring[ring] = on;
+    note($sformatf("host memory: completion responses of ring %0d %s", ring,
+                   on ? "parked" : "no longer parked"));
+    if (!on) begin
+      foreach (responses[i]) begin
+        if (responses[i].parked && completion_ring(responses[i].address) == int'(ring)) begin
+          responses[i].parked = 1'b0;
+          responses[i].due = local_cycle;
+        end
+      end
+    end
+  endfunction
+
+  // The oldest parked response of the entry goes back on the next free B cycle
+  function automatic void unpark(input int unsigned ring, input int unsigned slot);
+    logic [63:0] address;
+    address = ring_cq_base[ring] + 64'(BEAT_BYTES * slot);
+    foreach (responses[i]) begin
+      if (responses[i].parked && responses[i].address == address) begin
+        responses[i].parked = 1'b0;
+        responses[i].due = local_cycle;
+        note($sformatf("host memory: parked response of ID %0d at 0x%016x let go",
+                       responses[i].id, address));
+        return;
+      end
+    end
+    fail($sformatf("no parked completion response of ring %0d entry %0d at 0x%016x", ring, slot,
+                   address));
+  endfunction
+
+  // Fixed latency of the first delay range a burst touches, or -1
+  function automatic int fixed_latency(input logic [63:0] address, input int unsigned beats);
+    foreach (delay_low[i]) begin
+      if (address <= delay_high[i] && address + 64'(beats * BEAT_BYTES - 1) >= delay_low[i]) begin
+        return int'(delay_cycles[i]);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void add_delay(input bit add, input int unsigned cycles,
+                                    input logic [63:0] low, input logic [63:0] high);
+    if (!add) begin
+      delay_low.delete();
+      delay_high.delete();
+      delay_cycles.delete();
+      note("host memory: delay ranges cleared");
+      return;
+    end
+    delay_low.push_back(low);
+    delay_high.push_back(high);
+    delay_cycles.push_back(cycles);
+    note($sformatf("host memory: bursts at 0x%016x to 0x%016x answered after %0d cycles", low,
+                   high, cycles));
+  endfunction
+
   // Script requests
 
   function automatic void post(input request_kind_e kind, input int unsigned value0,
@@ -799,6 +899,19 @@ module tb_host_mem (
     post(REQUEST_WATCH_ARM, ring);
   endfunction
 
+  function automatic void request_park(input int unsigned ring, input bit on);
+    post(REQUEST_PARK, ring, int'(on));
+  endfunction
+
+  function automatic void request_unpark(input int unsigned ring, input int unsigned slot);
+    post(REQUEST_UNPARK, ring, slot);
+  endfunction
+
+  function automatic void request_delay(input bit on, input int unsigned cycles,
+                                        input logic [63:0] low, input logic [63:0] high);
+    post(REQUEST_DELAY, int'(on), cycles, 0, 0, 0, low, high);
+  endfunction
+
   // Called on the edge that completes the abort write. The script sees the
   // handshake signals as they were before that edge, and an address or beat
   // still waiting after it is the one that may go out as it is.
@@ -816,6 +929,9 @@ module tb_host_mem (
       REQUEST_RELEASE: release_held(entry.value[0]);
       REQUEST_WATCH_ADD: watch_add(entry.value[0], entry.low, entry.high);
       REQUEST_WATCH_ARM: watch_arm(entry.value[0]);
+      REQUEST_PARK: park(entry.value[0], entry.value[1][0]);
+      REQUEST_UNPARK: unpark(entry.value[0], entry.value[1]);
+      REQUEST_DELAY: add_delay(entry.value[0][0], entry.value[1], entry.low, entry.high);
       REQUEST_ABORT: begin
         aw_presented_at_abort = entry.value[0][0];
         w_presented_at_abort  = entry.value[1][0];
@@ -839,6 +955,12 @@ module tb_host_mem (
     foreach (watch_armed[ring]) begin
       watch_armed[ring] = 1'b0;
     end
+    foreach (park_ring[ring]) begin
+      park_ring[ring] = 1'b0;
+    end
+    delay_low.delete();
+    delay_high.delete();
+    delay_cycles.delete();
   endfunction
 
   // Channels
@@ -901,6 +1023,9 @@ module tb_host_mem (
         reads.push_back('{serial: next_serial, id: m_axi_arid, address: m_axi_araddr,
                         beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(latency()),
                         pinned: 1'b0});
+        if (fixed_latency(m_axi_araddr, int'(m_axi_arlen) + 1) >= 0) begin
+          reads[reads.size()-1].due = local_cycle + 64'(fixed_latency(m_axi_araddr, int'(m_axi_arlen) + 1));
+        end
         next_serial++;
       end
       if (m_axi_rvalid && m_axi_rready) begin

@@ -38,6 +38,10 @@ module tb_top;
   localparam logic [31:0] TB_WATCH_HIGH_HI = 32'h1_002c;
   localparam logic [31:0] TB_WATCH_ADD = 32'h1_0030;
   localparam logic [31:0] TB_WATCH_ARM = 32'h1_0034;
+  localparam logic [31:0] TB_PARK = 32'h1_0038;
+  localparam logic [31:0] TB_UNPARK = 32'h1_003c;
+  localparam logic [31:0] TB_DELAY = 32'h1_0040;
+  localparam logic [31:0] TB_MEET = 32'h1_0044;
 
   logic clk;
   logic rst_n;
@@ -329,6 +333,30 @@ module tb_top;
       .irq           (irq)
   );
 
+  // A key fault and a DMA fault or bus error of one job reaching its
+  // sequencer in the same cycle, which some tests must show
+  logic [CORES-1:0] fault_meet;
+
+  for (genvar core = 0; core < CORES; core++) begin : g_meet
+    assign fault_meet[core] = u_dut.g_core[core].u_core.u_seq.key_seq_done_valid &&
+        u_dut.g_core[core].u_core.u_seq.key_seq_done.fault_line_valid &&
+        u_dut.g_core[core].u_core.u_seq.mover_seq_notice_valid &&
+        (u_dut.g_core[core].u_core.u_seq.mover_seq_notice.error ||
+         u_dut.g_core[core].u_core.u_seq.mover_seq_notice.fault_line_valid) &&
+        (u_dut.g_core[core].u_core.u_seq.key_seq_done.job_id ==
+         u_dut.g_core[core].u_core.u_seq.mover_seq_notice.job_id);
+  end
+
+  int unsigned meet_count = 0;
+  int unsigned meet_base = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && started_q && fault_meet != '0) begin
+      meet_count <= meet_count + 1;
+      note($sformatf("key fault and DMA notice met at sequencers 0x%0h", fault_meet));
+    end
+  end
+
   // Test state
   string test_name;
   string folder;
@@ -546,6 +574,25 @@ module tb_top;
         end
         u_mem.request_watch_arm(int'(data[7:0]));
       end
+      TB_PARK: begin
+        if (data[7:0] >= RINGS || data[31:9] != 0) begin
+          return 1'b0;
+        end
+        u_mem.request_park(int'(data[7:0]), data[8]);
+      end
+      TB_UNPARK: begin
+        if (data[7:0] >= RINGS || data[15:8] != 0 || data[31:28] != 0) begin
+          return 1'b0;
+        end
+        u_mem.request_unpark(int'(data[7:0]), int'(data[27:16]));
+      end
+      TB_DELAY: begin
+        if (data[30:16] != 0 || (data[31] && watch_high < watch_low)) begin
+          return 1'b0;
+        end
+        u_mem.request_delay(data[31], int'(data[15:0]), watch_low, watch_high);
+      end
+      TB_MEET: meet_base = meet_count;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -569,6 +616,7 @@ module tb_top;
         end
       end
       TB_PAIR_DATA: data = pair_data;
+      TB_MEET: data = {meet_count != meet_base, 15'd0, 16'(meet_count - meet_base)};
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -619,6 +667,13 @@ module tb_top;
       u_axil.read(address[11:0], value);
     end
   endtask
+
+  // Host software reading its own memory, as the memory model holds it
+  function automatic logic [31:0] host_word(input logic [63:0] address);
+    logic [255:0] beat;
+    beat = u_mem.read_beat({address[63:5], 5'd0});
+    return beat[32*address[4:2]+:32];
+  endfunction
 
   task automatic run_script(input string path);
     int file;
@@ -714,6 +769,39 @@ module tb_top;
                      "regs.txt line %0d: poll of 0x%03x timed out after %0d cycles, last 0x%08x",
                      number,
                      address[11:0],
+                     count,
+                     value
+                     ));
+                break;
+              end
+            end
+          end
+        end
+        "M": begin
+          if (words.size() == 5 && parse_hex(
+                  words[1], address
+              ) && parse_hex(
+                  words[2], expect_value
+              ) && parse_hex(
+                  words[3], mask
+              ) && parse_dec(
+                  words[4], count
+              ) && address[255:64] == 0 && address[1:0] == 0 && expect_value[255:32] == 0 &&
+              mask[255:32] == 0) begin
+            ok = 1'b1;
+            start = cycle_count;
+            while (!stopping()) begin
+              @(negedge clk);
+              value = host_word(address[63:0]);
+              @(posedge clk);
+              if ((value & mask[31:0]) === expect_value[31:0]) begin
+                break;
+              end
+              if (cycle_count - start > count) begin
+                fail($sformatf(
+                     "regs.txt line %0d: poll of host word 0x%016x timed out after %0d cycles, last 0x%08x",
+                     number,
+                     address[63:0],
                      count,
                      value
                      ));
