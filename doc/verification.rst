@@ -208,6 +208,11 @@ needs (cores and lanes).
      - abort, disable, release, full completion queues, ring errors and
        reset while other rings' control commands are outstanding
        (*Control commands outstanding*)
+   * - ``ring_consume_early``, ``fault_meet``, ``ctl_choice_meets_drop``
+     - 1 core, 2 lanes
+     - a host that consumes completions before their write responses, a key
+       fault and a DMA fault in one cycle, a descriptor read choice in the
+       cycle of a drop (*Cases met on purpose*)
 
 Cores busy with short jobs
 --------------------------
@@ -319,6 +324,14 @@ memory* and *Reset*.
      - the failing descriptor and every later one of the ring are dropped,
        ``SQ_HEAD`` stops before the failing entry, the ring reads ``ERROR``
        and raises the error interrupt, and the other ring keeps fetching
+   * - ``ctl_choice_meets_drop``
+     - a ring of sixteen invalid descriptors whose read of entry 0 to 5
+       fails, in 24 rounds on fresh queues, host memory in profiles 0 and 1
+     - ``SQ_HEAD`` and ``CQ_TAIL`` stop at the failing entry, every
+       descriptor before it completes ``DESC_ERROR``, the ring reads
+       ``ERROR``, and the ring engine chooses the ring's next read in the
+       cycle the failed read is dropped (the dispatcher checker's cover
+       property ``cover_ctl_choice_meets_drop``)
 
 Where the specification leaves the outcome to timing, the test accepts every
 allowed one. A job submitted with ``maybe`` in the model may or may not be
@@ -337,9 +350,10 @@ Two points of the specification are open. The first is whether a
 descriptor read in flight when ``ENABLE`` is cleared is dropped or completes
 the fetch (for an abort it is dropped), and ``ctl_disable`` accepts either.
 The second is whether ``CQ_TAIL`` may count a later entry whose write
-response returns before an earlier entry's. No test holds one completion's
-response while a later completion of the same ring is written, so none
-depends on it.
+response returns before an earlier entry's. ``ring_consume_early`` holds a
+completion's response while a later completion of the same ring is
+written, but it lets the responses go oldest first, so no test depends on
+it.
 
 Three rules needed a reading. A completion counts as written once its
 write response has arrived, as ``CQ_TAIL`` counts it, so ``IDLE`` stays low
@@ -359,6 +373,54 @@ they are: ``dr7_abort``, ``abort_enable_clear`` and ``dma_abort_inflight``
 ``dma_bus_error_codes`` (ring errors), ``reset_traffic``, ``rst_mid_burst``
 and ``tb_smoke`` (reset and the first cycle after it). None disabled a ring
 while its descriptors were being fetched.
+
+Cases met on purpose
+--------------------
+
+Three cases happen rarely under random traffic, so each has a test that
+builds it.
+
+The host of ``ring_consume_early`` consumes a completion entry as soon as
+its phase bit turns new. The testbench parks the write response of every
+completion record of the ring until the script lets it go, and the script
+polls the entry in host memory, writes ``CQ_HEAD`` past it, reads
+``CQ_TAIL`` and the ring's interrupt bit unchanged, and only then lets the
+response go. It then waits for the interrupt and for ``CQ_TAIL`` to pass
+the entry. The ring has two entries and twelve jobs. With both records
+written and parked and four descriptors queued, consuming entry 0 lets
+exactly one more descriptor through (``SQ_HEAD`` ends at 3, not 4). We saw
+that a descriptor read issued behind a parked completion write counts in
+``SQ_HEAD`` only once that write's response has arrived, because its data
+passes into the block behind older control responses, as the specification
+says. The test therefore reads ``SQ_HEAD`` after the responses and never
+waits for a fetch while a response is parked.
+
+``fault_meet`` makes a KLOAD's key fault and a DMA notice of the same job
+reach the sequencer in one cycle. Each round runs an HLOAD that the host
+answers after a fixed 40 cycles, then a DMA instruction, then a KLOAD of
+another context's lines into the HLOAD's slot, which therefore waits for
+it. The host delays the DMA instruction's response by one more cycle in
+each round, so its notice crosses the key fault's cycle. The testbench
+counts the cycles in which a key fault and a DMA fault or bus error of one
+job arrive together at a sequencer (the only place it looks inside the
+block) and each sweep must show one. In the first sweep the DMA
+instruction is an HSTORE that meets SLVERR, so the completion is
+``BUS_ERROR`` at the HSTORE with the KLOAD's faults, which issued long
+before the write response came back. In the second it is a KEYSTORE of
+other-context lines above the KLOAD's, and the first faulting line is the
+KEYSTORE's, because it is the earlier instruction. An HLOAD that meets
+SLVERR did not meet a KLOAD's fault in the same kind of sweep: both land in
+the scratchpad through the mover, which serves them in turns, and their
+notices came an odd number of cycles apart. A key instruction ahead of the
+DMA instruction cannot meet it at one core, because issue is in order and
+the DMA's notice comes later than the key port's.
+
+The ring engine chooses a descriptor read only for a ring that is enabled,
+not aborting and not in error, and it drops a read that failed or whose
+ring is aborting or in error. A choice can still meet a drop of the same
+ring when the read failed, because ``ERROR`` rises in the cycle after the
+drop. ``ctl_choice_meets_drop`` hit this in 7 of its 24 rounds, and the
+pointers, the completions and ``ERROR`` came out as the model gives them.
 
 Isolation and races
 -------------------

@@ -79,8 +79,9 @@ folder per test (``--test NAME`` for one, ``--list`` for the list).
      - initial host memory, ``ADDR DATA`` per 32-byte beat, byte 0 in the
        last two hex digits
    * - ``regs.txt``
-     - register script: ``W``, ``R``, ``P`` (poll), ``I`` (wait for the
-       interrupt), ``D`` (idle), ``X`` (reset) and ``#`` comments
+     - register script: ``W``, ``R``, ``P`` (poll), ``M`` (poll a word of
+       host memory), ``I`` (wait for the interrupt), ``D`` (idle), ``X``
+       (reset) and ``#`` comments
    * - ``expect_writes.txt``
      - every beat the block must write, ``ADDR DATA MASK``, in model order
    * - ``errors.txt``
@@ -134,7 +135,8 @@ happens when
   end by abort or reset fails or, for abort, faults on key memory,
 * a bus error could race an instruction with a visible effect (a later
   independent store, or a store before the first transform of a job whose
-  seeds fail),
+  seeds fail), unless the test states that the KLOADs after the failing
+  instruction issue before its error comes back,
 * a write of a job cut short by abort or reset meets an error range, or a
   failed ``KEYLOAD`` covers a line of another context,
 * host data is placed where the block has already written, or the block
@@ -184,6 +186,28 @@ until the ring is enabled again. ``wait_idle`` then waits for the stopped ring
 to read ``IDLE`` whatever it fetched. For example, ``ctl_disable`` clears
 ``ENABLE`` between 0 and 2,500 cycles after the doorbell, and both outcomes
 occur over its rounds.
+
+Early consumption and timed faults
+----------------------------------
+
+``park_completions`` makes the testbench park the write responses of a
+ring's completion records, and ``unpark_completion`` lets the oldest one
+go. The model then keeps two counts per ring: the records written, which
+give each record its entry and phase bit, and ``CQ_TAIL``, which passes an
+entry only when its response is let go and sets the completion interrupt
+bit then. ``wait_entry`` polls an entry's phase bit in host memory, as a
+host does, so a test can write ``CQ_HEAD`` ahead of ``CQ_TAIL``. The fetch
+rule counts the reservation from ``CQ_HEAD`` alone, as the specification
+states it, so the model stays right when ``CQ_HEAD`` passes ``CQ_TAIL``.
+
+``delay_range`` gives an address range a fixed latency in the testbench's
+host memory, and ``clear_meetings`` and ``expect_meeting`` read the
+testbench's count of key faults and DMA faults that reached a sequencer in
+one cycle. A job submitted with ``past_error=k`` has k KLOADs after an
+instruction that meets a bus error issue before the error comes back, so
+their faults count in its completion. ``fault_meet`` uses this where the
+error is a store's write response, which comes back long after the KLOAD
+has issued.
 
 ``hold_port`` lets the testbench's host memory hold bursts until a given number
 are outstanding and then freeze the port, and ``wait_frozen`` waits for that
@@ -388,6 +412,22 @@ Tests
    * - ``sr6_small_then_large``
      - 1, 4
      - second-review case 6: an N = 64 job, then N = 4,096 on a new modulus
+   * - ``ring_consume_early``
+     - 1, 2
+     - a two-entry ring of twelve jobs whose host consumes each entry as its
+       phase bit turns new, with the record's write response parked until
+       then: ``CQ_HEAD`` ahead of ``CQ_TAIL``, one descriptor let through
+       per consumed entry, ``CQ_TAIL`` and the interrupt waiting for the
+       response
+   * - ``fault_meet``
+     - 1, 2
+     - a KLOAD fault meeting an HSTORE's SLVERR and a KEYSTORE's key fault
+       in one cycle, swept over 20 delays each: ``BUS_ERROR`` at the store
+       with the KLOAD's faults, and the earlier instruction's first line
+   * - ``ctl_choice_meets_drop``
+     - 1, 2
+     - 24 rounds of invalid descriptors whose read of entry 0 to 5 fails,
+       each on fresh queues
 
 The tests ``ct_a`` and ``ct_b`` share their seed, so the testbench draws the
 same response timing for both, and their register scripts differ only in the

@@ -3,9 +3,11 @@ Top-level testbench
 
 The top-level testbench (``tb_top``) drives ``apy_top`` through its two ports
 and checks what the block writes to host memory against the reference model.
-It knows nothing of the block's insides. Everything it expects comes from the
-model's vectors and from the interface specification, so a test can only pass
-when the block and the model agree at the ports.
+Everything it expects comes from the model's vectors and from the interface
+specification, so a test can only pass when the block and the model agree at
+the ports. It looks inside the block in one place only, to count the cycles
+in which a key fault and a DMA fault meet at a sequencer (see *Meeting
+faults*).
 
 One test is one folder of vectors written by the model, given with
 ``+vectors=DIR``. The folder's name is the test's name. The testbench loads the
@@ -97,6 +99,21 @@ round) and read beats interleaved at random across all of them, while bursts
 issued meanwhile wait for the next round. No seed picks it, only the
 register.
 
+A test can park the write responses of one ring's completion records.
+A parked response is not answered until the script lets it go with
+``TB_UNPARK``, which names the ring and the entry, and the oldest parked
+response at that entry then returns on the next free B cycle. Clearing
+the ring's bit in ``TB_PARK`` lets every parked response of the ring go.
+This is how a host consumes an entry before its write has been answered.
+
+A test can also give address ranges a fixed latency. A read burst that
+touches a delay range gets its data exactly that many cycles after its AR,
+and a write burst its response exactly that many cycles after its last
+beat, instead of the profile's random latency. The first range that a
+burst touches counts, and a write of ``TB_DELAY`` without bit 31 removes
+every range. In profile 0 this sets the time of a job's DMA notices to the
+cycle.
+
 A test can also hold the port. From a write to ``TB_HOLD``, the first read
 bursts and write bursts outstanding, as many of each as the register asks
 for, get no data or response, and optionally no burst of one kind gets any.
@@ -179,6 +196,16 @@ checks start at the first clock edge, because a flop whose reset is already low
 when simulation starts from a random state sees no negedge and clears only on
 that edge.
 
+Meeting faults
+--------------
+
+The testbench counts the cycles in which, at one core's sequencer, a key
+port completion with a faulting line and a DMA notice with a bus error or a
+faulting line of the same job are both valid (``key_seq_done`` and
+``mover_seq_notice``, reached by hierarchical reference). ``TB_MEET`` reads
+the count since its last write, so a test can require that two faults it
+timed to meet really did, and fails once a later change moves them apart.
+
 Register script
 ---------------
 
@@ -187,7 +214,9 @@ The driver waits a random number of cycles before each valid, up to a limit of
 and W with separate delays and holds BREADY or
 RREADY low for up to 6 cycles in three accesses out of ten. A poll (``P``)
 reads until the masked value matches and fails once its cycle budget is spent.
-``I`` waits for ``irq``. Any line the testbench does not understand fails the
+``I`` waits for ``irq``. ``M`` polls a 32-bit word of host memory, as host
+software reads its completion queue, until the masked value matches, and
+fails once its cycle budget is spent. Any line the testbench does not understand fails the
 test, and so does a missing vector file or a ``meta.txt`` whose ``cores`` and
 ``lanes`` differ from the build.
 
@@ -225,18 +254,35 @@ takes no cycle.
      - write: release the port, held bursts due within [15:0] cycles
    * - 0x10020 to 0x1002C
      - ``TB_WATCH_LOW``, ``TB_WATCH_HIGH``
-     - write: first and last byte of a watched range, low and high words
+     - write: first and last byte of a range for ``TB_WATCH_ADD`` or
+       ``TB_DELAY``, low and high words
    * - 0x10030
      - ``TB_WATCH_ADD``
      - write: add the range to ring [2:0]'s job
    * - 0x10034
      - ``TB_WATCH_ARM``
      - write: [8] set, arm the abort checks of ring [2:0]
+   * - 0x10038
+     - ``TB_PARK``
+     - write: [8] park the completion write responses of ring [2:0], or
+       let them all go when clear
+   * - 0x1003C
+     - ``TB_UNPARK``
+     - write: let the oldest parked response of ring [2:0], entry [27:16]
+       go
+   * - 0x10040
+     - ``TB_DELAY``
+     - write: [31] add the range in ``TB_WATCH_LOW`` and ``TB_WATCH_HIGH``
+       with a latency of [15:0] cycles, or remove every range when clear
+   * - 0x10044
+     - ``TB_MEET``
+     - read: [31] a key fault and a DMA fault met, [15:0] cycles in which
+       they met, both since the last write; write: start counting again
 
 A paired read starts together with the write, and both count as the first
 access after a reset when they follow ``X``, so a test can place a write and
-a read in the first cycle out of reset. A reset clears the hold, the pair and
-the watched ranges.
+a read in the first cycle out of reset. A reset clears the hold, the pair, the
+watched ranges, the parked rings and the delay ranges.
 
 Running
 -------
