@@ -14,6 +14,8 @@ ROUNDS = 24
 
 
 def build(scenario):
+    # Two layers at N = 64 make the descriptor invalid, so each fetched job
+    # completes at once and the ring engine keeps choosing reads
     q = scenario.prime(LOG2N + 1)
     job = scenario.job(LOG2N, [HLOAD(0, 0, 0)], q=q, tag=0x0C4D0002, layers=2)
     for round_number in range(ROUNDS):

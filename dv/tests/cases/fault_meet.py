@@ -22,7 +22,7 @@ instruction ahead of the DMA instruction cannot meet it either, because
 issue is in order and the DMA's notice comes back later than the key port's.
 """
 
-from apy_model.isa import HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD, OP_HLOAD
+from apy_model.isa import HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD
 
 SEED = 160
 CORES = 1
@@ -40,8 +40,8 @@ HOLD = 40
 
 OWN_LINE = 300
 
-# Program, the buffer answered late, the buffer in error, KLOADs issued past
-# the bus error, delays swept
+# Program, whose HLOAD reads buffer 2, the buffer answered late, the buffer
+# in error, KLOADs issued past the bus error, delays swept
 SWEEPS = (
     ([HLOAD(0, 2, 0), KLOAD(2, OWN_LINE), HSTORE(2, 1, 0), KLOAD(0, HIGH_LINE)], 1, 1, 1,
      range(4, 24)),
@@ -70,15 +70,12 @@ def build(scenario):
         scenario.clear_meetings()
         for delay in delays:
             job = scenario.job(LOG2N, program, q=q)
-            if program[0].opcode == OP_HLOAD:
-                scenario.place_words(job.buffers[2], scenario.residues(N, q))
+            scenario.place_words(job.buffers[2], scenario.residues(N, q))
             if failing is not None:
                 low = job.buffers[failing]
                 scenario.error_range(low, low + 4 * N - 1, 2)
             scenario.clear_delays()
-            if program[0].opcode == OP_HLOAD:
-                low = job.buffers[program[0].buffer]
-                scenario.delay_range(low, low + 4 * N - 1, HOLD)
+            scenario.delay_range(job.buffers[2], job.buffers[2] + 4 * N - 1, HOLD)
             low = job.buffers[late]
             scenario.delay_range(low, low + 4 * N - 1, delay)
             scenario.submit(RING, [job], past_error=past_error)
