@@ -40,19 +40,16 @@ module apy_mont_mul_fv (
     if (first_cycle_q) assume (!rst_n);
   end
 
-  // Operands of the product in flight at each stage
-  logic [LATENCY:1][WIDTH-1:0] a_q;
-  logic [LATENCY:1][WIDTH-1:0] b_q;
-  logic [LATENCY:1][WIDTH-1:0] q_q;
-  logic [LATENCY:1][WIDTH-1:0] qinv_q;
+  // Reference pipeline: each stage holds what the algorithm forms from the reference stage before
+  // it, loaded when the multiplier's stage loads
   logic [LATENCY:1] valid_q;
-
-  always_ff @(posedge clk) begin
-    a_q <= {a_q[LATENCY-1:1], a};
-    b_q <= {b_q[LATENCY-1:1], b};
-    q_q <= {q_q[LATENCY-1:1], q};
-    qinv_q <= {qinv_q[LATENCY-1:1], qinv};
-  end
+  stage1_t expected_s1;
+  stage2_t expected_s2;
+  stage3_t expected_s3;
+  stage4_t expected_s4;
+  stage5_t expected_s5;
+  stage6_t expected_s6;
+  logic [WIDTH-1:0] expected_product;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,6 +59,16 @@ module apy_mont_mul_fv (
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (in_valid) expected_s1 <= stage1(a, b, q, qinv);
+    if (valid_q[1]) expected_s2 <= stage2(expected_s1);
+    if (valid_q[2]) expected_s3 <= stage3(expected_s2);
+    if (valid_q[3]) expected_s4 <= stage4(expected_s3);
+    if (valid_q[4]) expected_s5 <= stage5(expected_s4);
+    if (valid_q[5]) expected_s6 <= stage6(expected_s5);
+    if (valid_q[6]) expected_product <= stage7(expected_s6);
+  end
+
   // A partial product is held as two rows, whose sum must be exact: a carry out of the top would
   // show as a wrong high bit here
   function automatic logic [WIDTH:0] rows_sum(input logic [WIDTH-1:0] sum,
@@ -69,72 +76,69 @@ module apy_mont_mul_fv (
     return (WIDTH + 1)'(sum) + (WIDTH + 1)'(carry);
   endfunction
 
-  // Each stage holds what the algorithm computes from the operands that entered it. The stages
-  // are checked one by one because the solver then carries each proven stage into the next.
-  montgomery_t [LATENCY:1] expected;
-
-  for (genvar k = 1; k <= LATENCY; k++) begin : g_expected
-    assign expected[k] = montgomery(a_q[k], b_q[k], q_q[k], qinv_q[k]);
-  end
-
+  // Every stage register against the reference. Because the reference of a stage is formed from
+  // the reference stage before it, which the stage before matches, each assertion needs one
+  // stage of logic only, and together they hold by induction from reset.
   always_comb begin
     if (rst_n && !first_cycle_q) begin
       assert (dut.valid_q == valid_q);
       if (valid_q[1]) begin
-        assert (rows_sum(dut.ab_low_s1.sum_row, dut.ab_low_s1.carry_row) == expected[1].ab_low);
+        assert (rows_sum(dut.ab_low_s1.sum_row, dut.ab_low_s1.carry_row) == expected_s1.ab_low);
         assert (rows_sum(
             dut.ab_cross0_s1.sum_row, dut.ab_cross0_s1.carry_row
-        ) == expected[1].ab_cross0);
+        ) == expected_s1.ab_cross0);
         assert (rows_sum(
             dut.ab_cross1_s1.sum_row, dut.ab_cross1_s1.carry_row
-        ) == expected[1].ab_cross1);
-        assert (rows_sum(dut.ab_high_s1.sum_row, dut.ab_high_s1.carry_row) == expected[1].ab_high);
-        assert ((dut.q_s1 == q_q[1]) && (dut.qinv_s1 == qinv_q[1]));
+        ) == expected_s1.ab_cross1);
+        assert (rows_sum(dut.ab_high_s1.sum_row, dut.ab_high_s1.carry_row) == expected_s1.ab_high);
+        assert ((dut.q_s1 == expected_s1.q) && (dut.qinv_s1 == expected_s1.qinv));
       end
       if (valid_q[2]) begin
-        assert (dut.t_low_s2 == expected[2].t_low);
-        assert (dut.t_low_copy_s2 == expected[2].t_low[HALF_W-1:0]);
-        assert (dut.qinv_copy_s2 == qinv_q[2][HALF_W-1:0]);
-        assert (dut.t_carry_s2 == expected[2].t_carry);
-        assert (dut.ab_high_s2 == expected[2].ab_high);
-        assert ((dut.q_s2 == q_q[2]) && (dut.qinv_s2 == qinv_q[2]));
+        assert (dut.t_low_s2 == expected_s2.t_low);
+        assert (dut.t_low_copy_s2 == expected_s2.t_low[HALF_W-1:0]);
+        assert (dut.qinv_copy_s2 == expected_s2.qinv[HALF_W-1:0]);
+        assert (dut.t_carry_s2 == expected_s2.t_carry);
+        assert (dut.ab_high_s2 == expected_s2.ab_high);
+        assert ((dut.q_s2 == expected_s2.q) && (dut.qinv_s2 == expected_s2.qinv));
       end
       if (valid_q[3]) begin
-        assert (rows_sum(dut.m_low_s3.sum_row, dut.m_low_s3.carry_row) == expected[3].m_low);
-        assert (HALF_W'(dut.m_cross0_s3.sum_row + dut.m_cross0_s3.carry_row) == expected[3].m_cross0);
-        assert (HALF_W'(dut.m_cross1_s3.sum_row + dut.m_cross1_s3.carry_row) == expected[3].m_cross1);
-        assert (dut.t_high_s3 == expected[3].t_high);
-        assert (dut.t_nonzero_s3 == (expected[3].t_low != '0));
-        assert (dut.q_s3 == q_q[3]);
+        assert (rows_sum(dut.m_low_s3.sum_row, dut.m_low_s3.carry_row) == expected_s3.m_low);
+        assert (HALF_W'(dut.m_cross0_s3.sum_row + dut.m_cross0_s3.carry_row) ==
+                expected_s3.m_cross0);
+        assert (HALF_W'(dut.m_cross1_s3.sum_row + dut.m_cross1_s3.carry_row) ==
+                expected_s3.m_cross1);
+        assert (dut.t_high_s3 == expected_s3.t_high);
+        assert (dut.t_nonzero_s3 == expected_s3.t_nonzero);
+        assert (dut.q_s3 == expected_s3.q);
       end
       if (valid_q[4]) begin
-        assert (dut.m_s4 == expected[4].m);
-        assert (dut.m_copy_s4 == expected[4].m);
-        assert (dut.q_copy_s4 == q_q[4]);
-        assert (dut.t_high_s4 == expected[4].t_high);
-        assert (dut.t_nonzero_s4 == (expected[4].t_low != '0));
-        assert (dut.q_s4 == q_q[4]);
+        assert (dut.m_s4 == expected_s4.m);
+        assert (dut.m_copy_s4 == expected_s4.m);
+        assert (dut.q_copy_s4 == expected_s4.q);
+        assert (dut.t_high_s4 == expected_s4.t_high);
+        assert (dut.t_nonzero_s4 == expected_s4.t_nonzero);
+        assert (dut.q_s4 == expected_s4.q);
       end
       if (valid_q[5]) begin
-        assert (rows_sum(dut.mq_low_s5.sum_row, dut.mq_low_s5.carry_row) == expected[5].mq_low);
+        assert (rows_sum(dut.mq_low_s5.sum_row, dut.mq_low_s5.carry_row) == expected_s5.mq_low);
         assert (rows_sum(
             dut.mq_cross0_s5.sum_row, dut.mq_cross0_s5.carry_row
-        ) == expected[5].mq_cross0);
+        ) == expected_s5.mq_cross0);
         assert (rows_sum(
             dut.mq_cross1_s5.sum_row, dut.mq_cross1_s5.carry_row
-        ) == expected[5].mq_cross1);
-        assert (rows_sum(dut.mq_high_s5.sum_row, dut.mq_high_s5.carry_row) == expected[5].mq_high);
-        assert (dut.t_high_s5 == expected[5].t_high);
-        assert (dut.t_nonzero_s5 == (expected[5].t_low != '0));
-        assert (dut.q_s5 == q_q[5]);
+        ) == expected_s5.mq_cross1);
+        assert (rows_sum(dut.mq_high_s5.sum_row, dut.mq_high_s5.carry_row) == expected_s5.mq_high);
+        assert (dut.t_high_s5 == expected_s5.t_high);
+        assert (dut.t_nonzero_s5 == expected_s5.t_nonzero);
+        assert (dut.q_s5 == expected_s5.q);
       end
       if (valid_q[6]) begin
-        assert (dut.mq_carry_s6 == expected[6].mq_carry);
-        assert (dut.sum_high_s6 == expected[6].sum_high);
-        assert (dut.q_s6 == q_q[6]);
+        assert (dut.mq_carry_s6 == expected_s6.mq_carry);
+        assert (dut.sum_high_s6 == expected_s6.sum_high);
+        assert (dut.q_s6 == expected_s6.q);
       end
       assert (out_valid == valid_q[LATENCY]);
-      if (out_valid) assert (product == expected[LATENCY].product);
+      if (out_valid) assert (product == expected_product);
     end
     cover (rst_n && out_valid);
   end

@@ -4,8 +4,8 @@ cancel
 result
 
 [options]
-pipeline: mode bmc
-pipeline: depth 10
+pipeline: mode prove
+pipeline: depth 1
 cancel: mode bmc
 cancel: depth 1
 result: mode bmc
@@ -13,7 +13,7 @@ result: depth 1
 timeout 600
 
 [engines]
-pipeline: smtbmc yices
+pipeline: smtbmc bitwuzla
 cancel: smtbmc bitwuzla
 result: smtbmc yices
 
