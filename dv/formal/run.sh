@@ -1,32 +1,19 @@
 #!/usr/bin/env bash
-# Run every proof; any failure, time-out or undecided result fails the run.
+# Run every proof in proofs.txt; any failure, time-out or undecided result fails the run.
 # Usage: dv/formal/run.sh [BUILD_DIR]   (FORMAL_JOBS sets how many run at once)
 set -u
 
 here="$(cd "$(dirname "$0")" && pwd)"
 build="$(realpath -m "${1:-$here/../../build/formal}")"
 jobs="${FORMAL_JOBS:-$(nproc)}"
+list="$here/proofs.txt"
 
-# Proof folder and task, in the order they are reported
-proofs=(
-  "mont_mul pipeline"
-  "mont_mul cancel"
-  "mont_mul result"
-  "ct exec"
-  "ct bank"
-  "ct core"
-  "keymem bank"
-  "keymem network"
-  "keymem cover"
-  "noc credits"
-  "noc fifo"
-  "noc order"
-  "noc sent"
-  "noc route"
-  "noc packets"
-  "noc bound"
-  "noc cover"
-)
+# Proof folder (below dv/formal), task and processor seconds, in the order they are reported
+proofs=()
+while read -r proof task seconds _; do
+  [[ -z "$proof" || "$proof" == \#* ]] && continue
+  proofs+=("$proof $task ${seconds:-0}")
+done <"$list"
 
 command -v sby >/dev/null || { echo "sby not found"; echo "0 passed, ${#proofs[@]} failed"; exit 1; }
 mkdir -p "$build"
@@ -35,23 +22,26 @@ mkdir -p "$build"
 # what the task costs
 run_one() {
   local proof="$1" task="$2"
-  local log="$build/$proof.$task.log"
-  local times="$build/$proof.$task.times"
+  local name="${proof//\//.}.$task"
+  local log="$build/$name.log"
+  local times="$build/$name.times"
   local TIMEFORMAT='%0R %0U %0S'
   local rc=1
   if cd "$here/$proof"; then
-    { time sby -f "$proof.sby" -d "$build/$proof/$task" "$task" >"$log" 2>&1; } 2>"$times"
+    { time sby -f "$(basename "$proof").sby" -d "$build/$proof/$task" "$task" >"$log" 2>&1; } 2>"$times"
     rc=$?
   fi
   local status=FAIL wall=0 user=0 system=0
   read -r wall user system <"$times" || true
   if [ "$rc" -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$log"; then status=PASS; fi
-  echo "$status $wall $((user + system))" >"$build/$proof.$task.status"
+  echo "$status $wall $((user + system))" >"$build/$name.status"
 }
 
-for entry in "${proofs[@]}"; do
-  read -r proof task <<<"$entry"
-  rm -f "$build/$proof.$task.status"
+# Longest first, so that the last to finish is a short one
+mapfile -t order < <(printf '%s\n' "${proofs[@]}" | sort -s -k3,3nr)
+for entry in "${order[@]}"; do
+  read -r proof task _ <<<"$entry"
+  rm -f "$build/${proof//\//.}.$task.status"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$proof" "$task" &
 done
@@ -60,9 +50,10 @@ wait
 passed=0
 failed=0
 for entry in "${proofs[@]}"; do
-  read -r proof task <<<"$entry"
-  if [ -f "$build/$proof.$task.status" ]; then
-    read -r status seconds cpu <"$build/$proof.$task.status"
+  read -r proof task _ <<<"$entry"
+  name="${proof//\//.}.$task"
+  if [ -f "$build/$name.status" ]; then
+    read -r status seconds cpu <"$build/$name.status"
   else
     status=FAIL
     seconds=0
@@ -73,9 +64,9 @@ for entry in "${proofs[@]}"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    grep -h "summary:\|ERROR" "$build/$proof.$task.log" 2>/dev/null | tail -5
+    grep -h "summary:\|ERROR" "$build/$name.log" 2>/dev/null | tail -5
   fi
 done
 
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "${#proofs[@]}" -gt 0 ]
