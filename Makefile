@@ -25,6 +25,11 @@ VERILATOR_MAX_CORES ?= 16
 # the processor time of -O1 to compile, and -O1 runs were only a fifth slower.
 VERILATOR_COMPILER_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Compile jobs of each of the two Verilator builds that make top runs beside its
+# runs. Empty leaves it at half of JOBS; CI sets 1, so that make top never has
+# more than JOBS + 2 processes.
+VERILATOR_BUILD_JOBS ?=
+
 # Vectors are written again only when the model or a test case changes
 VECTORS        := $(BUILD)/vectors
 VECTOR_SOURCES := $(shell find dv/model dv/tests/cases -type f -not -path '*/__pycache__/*')
@@ -35,7 +40,7 @@ RANDOM_INIT_TESTS ?= job_n64,lanes4_mixed,reset_traffic,dr7_abort,ring_config,mu
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-.PHONY: all lint test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
+.PHONY: all lint lint-builds test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
 
 all: lint test elab
 
@@ -55,6 +60,10 @@ lint:
 	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
 	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
 	done
+
+# The lint builds, for CI to run them side by side
+lint-builds:
+	@echo $(LINT_BUILDS)
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
@@ -118,7 +127,8 @@ vectors: $(VECTORS)/.done
 top: vectors
 	$(PY) dv/run_top.py --vectors $(VECTORS) --build $(BUILD)/top --sim "$(SIM_TEMPLATE)" \
 	  --simulators $(SIMULATORS) --tests $(TESTS) --jobs $(JOBS) --coverage --compare \
-	  --verilator-max-cores $(VERILATOR_MAX_CORES) --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)"
+	  --verilator-max-cores $(VERILATOR_MAX_CORES) \
+	  --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)$(if $(VERILATOR_BUILD_JOBS), -j$(VERILATOR_BUILD_JOBS))"
 
 # Protocol models, outside CI
 model:
