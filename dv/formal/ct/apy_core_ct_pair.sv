@@ -1,7 +1,8 @@
 // Two copies of a core and a key bank for the constant-time miters. Headers and public data go
 // to both copies, and each copy gets its own secret flit data.
 module apy_core_ct_pair #(
-    parameter int unsigned LANES = 2
+    parameter int unsigned LANES    = 2,
+    parameter bit          KEY_BANK = 1'b1
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -118,22 +119,30 @@ module apy_core_ct_pair #(
         .noc_core_tgt_rsp_credit(noc_core_tgt_rsp_credit)
     );
 
-    apy_keymem_bank #(
-        .BANK(0)
-    ) u_bank (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .noc_bank_req_flit     (bank_req_flit),
-        .noc_bank_req_valid    (noc_bank_req_valid),
-        .bank_noc_req_credit   (bank_noc_req_credit[c]),
-        .bank_noc_rsp_flit     (bank_noc_rsp_flit[c]),
-        .bank_noc_rsp_valid    (bank_noc_rsp_valid[c]),
-        .noc_bank_rsp_credit   (noc_bank_rsp_credit),
-        .key_bank_release_start(key_bank_release_start),
-        .key_bank_release_ctx  (key_bank_release_ctx),
-        .bank_key_release_busy (bank_key_release_busy[c]),
-        .bank_key_reset_busy   (bank_key_reset_busy[c])
-    );
+    if (KEY_BANK) begin : g_bank
+      apy_keymem_bank #(
+          .BANK(0)
+      ) u_bank (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .noc_bank_req_flit     (bank_req_flit),
+          .noc_bank_req_valid    (noc_bank_req_valid),
+          .bank_noc_req_credit   (bank_noc_req_credit[c]),
+          .bank_noc_rsp_flit     (bank_noc_rsp_flit[c]),
+          .bank_noc_rsp_valid    (bank_noc_rsp_valid[c]),
+          .noc_bank_rsp_credit   (noc_bank_rsp_credit),
+          .key_bank_release_start(key_bank_release_start),
+          .key_bank_release_ctx  (key_bank_release_ctx),
+          .bank_key_release_busy (bank_key_release_busy[c]),
+          .bank_key_reset_busy   (bank_key_reset_busy[c])
+      );
+    end else begin : g_no_bank
+      assign bank_noc_req_credit[c] = 1'b0;
+      assign bank_noc_rsp_flit[c] = '0;
+      assign bank_noc_rsp_valid[c] = 1'b0;
+      assign bank_key_release_busy[c] = 1'b0;
+      assign bank_key_reset_busy[c] = 1'b0;
+    end
   end
 
 endmodule

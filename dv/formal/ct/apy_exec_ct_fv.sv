@@ -88,25 +88,23 @@ module apy_exec_ct_fv (
     );
   end
 
-  // Public outputs match
+  // Public outputs match in every cycle, reset included, because the core's proof takes them so
   always_comb begin
-    if (rst_n && !first_cycle_q) begin
-      assert (cmd_ready[0] == cmd_ready[1]);
-      assert (done_valid[0] == done_valid[1]);
-      if (done_valid[0]) assert (done_tag[0] == done_tag[1]);
-      assert (idle[0] == idle[1]);
-      assert (rd_en[0] == rd_en[1]);
-      assert (wr_en[0] == wr_en[1]);
-      for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
-        if (rd_en[0][b]) assert (rd_row[0][b] == rd_row[1][b]);
-        if (wr_en[0][b]) assert ((wr_row[0][b] == wr_row[1][b]) && (wr_mask[0][b] == wr_mask[1][b]));
-      end
-      assert (twid_valid[0] == twid_valid[1]);
-      if (twid_valid[0]) begin
-        assert ((twid_buffer[0] == twid_buffer[1]) && (twid_layers[0] == twid_layers[1]) &&
-                (twid_q[0] == twid_q[1]) && (twid_qinv[0] == twid_qinv[1]) &&
-                (twid_index[0] == twid_index[1]) && (twid_negate[0] == twid_negate[1]));
-      end
+    assert (cmd_ready[0] == cmd_ready[1]);
+    assert (done_valid[0] == done_valid[1]);
+    if (done_valid[0]) assert (done_tag[0] == done_tag[1]);
+    assert (idle[0] == idle[1]);
+    assert (rd_en[0] == rd_en[1]);
+    assert (wr_en[0] == wr_en[1]);
+    for (int unsigned b = 0; b < SPAD_BANKS; b++) begin
+      if (rd_en[0][b]) assert (rd_row[0][b] == rd_row[1][b]);
+      if (wr_en[0][b]) assert ((wr_row[0][b] == wr_row[1][b]) && (wr_mask[0][b] == wr_mask[1][b]));
+    end
+    assert (twid_valid[0] == twid_valid[1]);
+    if (twid_valid[0]) begin
+      assert ((twid_buffer[0] == twid_buffer[1]) && (twid_layers[0] == twid_layers[1]) &&
+              (twid_q[0] == twid_q[1]) && (twid_qinv[0] == twid_qinv[1]) &&
+              (twid_index[0] == twid_index[1]) && (twid_negate[0] == twid_negate[1]));
     end
   end
 

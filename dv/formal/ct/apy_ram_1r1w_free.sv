@@ -1,7 +1,7 @@
 // Two-port RAM of the constant-time proof. A scratchpad bank (two-part write mask) holds nothing
-// and reads back any value, so each copy of the core sees its own unknown contents. Every other
-// RAM keeps its rows, because the landing FIFO of the mover holds public headers beside secret
-// data and a free read would tell the copies apart where the design does not.
+// and reads back any value, so each copy of the core sees its own unknown contents. A RAM with one
+// mask bit keeps its rows. The mover's landing FIFO has a model of its own
+// (apy_ram_1r1w_landing).
 module apy_ram_1r1w #(
     parameter int unsigned DEPTH  = 768,
     parameter int unsigned WIDTH  = 64,

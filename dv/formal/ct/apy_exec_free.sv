@@ -1,0 +1,84 @@
+// Compute pipeline of the core's constant-time proof. The exec task proves that two copies of
+// apy_exec with equal public inputs give equal public outputs, so here both copies take those
+// outputs from one free source in the harness. An address or tag that the unit proof leaves
+// unchecked while its valid is low, and the write data, are free per copy.
+module apy_exec #(
+    parameter int unsigned LANES = 4
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic               [      3:0]       seq_exec_log2n,
+    input  logic               [      3:0]       seq_exec_layers,
+    input  logic               [     31:0]       seq_exec_q,
+    input  logic               [     31:0]       seq_exec_qinv,
+    input  logic               [     31:0]       seq_exec_scale,
+    input  logic                                 seq_exec_seed_buffer,
+    input  logic                                 seq_exec_cmd_valid,
+    output logic                                 exec_seq_cmd_ready,
+    input  apy_pkg::exec_cmd_t                   seq_exec_cmd,
+    output logic                                 exec_seq_done_valid,
+    output logic               [      3:0]       exec_seq_done_tag,
+    output logic                                 exec_seq_idle,
+    input  logic                                 mover_exec_steal,
+    output logic               [      7:0]       exec_spad_rd_en,
+    output logic               [      7:0][ 9:0] exec_spad_rd_row,
+    output logic               [      7:0]       exec_spad_wr_en,
+    output logic               [      7:0][ 9:0] exec_spad_wr_row,
+    output logic               [      7:0][63:0] exec_spad_wr_data,
+    output logic               [      7:0][ 1:0] exec_spad_wr_mask,
+    input  logic               [      7:0][63:0] spad_rd_data,
+    output logic                                 exec_twid_req_valid,
+    output logic                                 exec_twid_req_buffer,
+    output logic               [      3:0]       exec_twid_req_layers,
+    output logic               [     31:0]       exec_twid_req_q,
+    output logic               [     31:0]       exec_twid_req_qinv,
+    output logic               [LANES-1:0][11:0] exec_twid_req_index,
+    output logic               [LANES-1:0]       exec_twid_req_negate,
+    input  logic                                 twid_exec_rsp_valid,
+    input  logic               [LANES-1:0][31:0] twid_exec_rsp_w
+);
+
+  // Free per copy
+  logic [3:0] own_done_tag;
+  logic [7:0][9:0] own_rd_row;
+  logic [7:0][9:0] own_wr_row;
+  logic [7:0][1:0] own_wr_mask;
+  logic [7:0][63:0] own_wr_data;
+  logic own_twid_buffer;
+  logic [3:0] own_twid_layers;
+  logic [31:0] own_twid_q;
+  logic [31:0] own_twid_qinv;
+  logic [LANES-1:0][11:0] own_twid_index;
+  logic [LANES-1:0] own_twid_negate;
+
+  assign exec_seq_cmd_ready = apy_core_ct_fv.exec_shared.cmd_ready;
+  assign exec_seq_done_valid = apy_core_ct_fv.exec_shared.done_valid;
+  assign exec_seq_done_tag = exec_seq_done_valid ? apy_core_ct_fv.exec_shared.done_tag : own_done_tag;
+  assign exec_seq_idle = apy_core_ct_fv.exec_shared.idle;
+  assign exec_spad_rd_en = apy_core_ct_fv.exec_shared.rd_en;
+  assign exec_spad_wr_en = apy_core_ct_fv.exec_shared.wr_en;
+  assign exec_spad_wr_data = own_wr_data;
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_bank
+    assign exec_spad_rd_row[bank] = exec_spad_rd_en[bank] ?
+        apy_core_ct_fv.exec_shared.rd_row[bank] : own_rd_row[bank];
+    assign exec_spad_wr_row[bank] = exec_spad_wr_en[bank] ?
+        apy_core_ct_fv.exec_shared.wr_row[bank] : own_wr_row[bank];
+    assign exec_spad_wr_mask[bank] = exec_spad_wr_en[bank] ?
+        apy_core_ct_fv.exec_shared.wr_mask[bank] : own_wr_mask[bank];
+  end
+
+  assign exec_twid_req_valid = apy_core_ct_fv.exec_shared.twid_valid;
+  assign exec_twid_req_buffer = exec_twid_req_valid ?
+      apy_core_ct_fv.exec_shared.twid_buffer : own_twid_buffer;
+  assign exec_twid_req_layers = exec_twid_req_valid ?
+      apy_core_ct_fv.exec_shared.twid_layers : own_twid_layers;
+  assign exec_twid_req_q = exec_twid_req_valid ? apy_core_ct_fv.exec_shared.twid_q : own_twid_q;
+  assign exec_twid_req_qinv = exec_twid_req_valid ?
+      apy_core_ct_fv.exec_shared.twid_qinv : own_twid_qinv;
+  assign exec_twid_req_index = exec_twid_req_valid ?
+      apy_core_ct_fv.exec_shared.twid_index : own_twid_index;
+  assign exec_twid_req_negate = exec_twid_req_valid ?
+      apy_core_ct_fv.exec_shared.twid_negate : own_twid_negate;
+
+endmodule
