@@ -7,8 +7,9 @@ in constant time, no key line reaches a core of another context, and the
 network keeps per-source order and moves a waiting flit within a stated bound.
 Each proof has a folder in ``dv/formal`` with its ``.sby`` file and a harness
 module that instantiates the RTL, drives it only as the protocol allows and
-holds the properties. ``make formal`` runs every task through
-``dv/formal/run.sh`` and then the constant-time miter in both simulators. It
+holds the properties. ``make formal`` runs every task listed in
+``dv/formal/proofs.txt`` through ``dv/formal/run.sh`` and then the
+constant-time miter in both simulators. It
 prints one line per task and fails when any task fails, runs out of time or
 ends without an answer, or when a simulation ends without its PASS line.
 
@@ -35,14 +36,20 @@ and the other in ``[0, 2q)``, the product seven cycles after the operands must
 be ``a * b * R^-1 mod q``. The proof has three tasks.
 
 ``pipeline`` shows that the multiplier computes, at its fixed latency, the
-same partial products, sums and final subtraction as a one-cycle description
-of its algorithm (``montgomery`` in the proof's package), and that
-``out_valid`` is ``in_valid`` seven cycles late. Every stage register is
-compared with its value in that description, so the solver carries each
-proven stage into the next. Each output depends only on the operands that
-entered seven cycles before it, so a run of ten cycles from reset with all
-inputs free, resets included, covers every operand value and every pattern of
-``in_valid`` one product deep. Depth 10 therefore completes the proof.
+same partial products, sums and final subtraction as its algorithm, and that
+``out_valid`` is ``in_valid`` seven cycles late. The proof's package writes the
+algorithm as seven stage functions (``stage1`` to ``stage7``), each of which
+forms what one pipeline stage holds from what the stage before it holds, and
+``montgomery`` is their composition. The harness runs a reference pipeline of
+these functions beside the multiplier, each reference stage loaded with the
+same valid as the multiplier's stage, and compares every stage register with
+its reference stage. A comparison therefore spans one stage of logic: if stage
+2 matches its reference in one cycle, stage 3 matches its own in the next. For
+example, stage 5 must hold the partial products of ``m * q``, and the solver
+needs only the stage-4 registers that match ``m`` and ``q``, not the products
+of stages 1 and 3 that formed them. The proof is by induction of depth 1 with
+all inputs free, resets included, so it holds from reset for all time and for
+every pattern of ``in_valid``.
 
 ``cancel`` and ``result`` are proofs about the one-cycle description alone,
 with every input free within the contract. ``cancel`` shows that
@@ -51,7 +58,7 @@ forms. ``result`` assumes this and shows that the product is below ``q`` and
 equals ``t / R`` or ``t / R - q``. With ``m`` as the witness these two give
 ``product * R = a * b (mod q)``, which fixes the product because ``R`` is
 invertible mod ``q``. We split the proof this way because no solver proved
-the whole in ten minutes, while each part takes a few minutes at most.
+the whole in ten minutes, while each part takes under a minute.
 
 Constant time
 -------------
@@ -65,8 +72,10 @@ key read responses and key line writes, and the contents of the scratchpad and
 key macros. These macros are replaced by models that hold nothing and read
 back any value, each copy its own, and the Montgomery multipliers by their
 valid pipeline with a free product, since the product is data only. The RAM of
-the mover's landing FIFO keeps its rows, because they hold public headers
-beside secret data. Every valid, ready and credit output must match always, and every header, address,
+the mover's landing FIFO keeps each row's header and the data of a program
+beat or notice, which are public, while the data of a scratchpad or seed beat
+reads back as any value, each copy its own (``apy_ram_1r1w_landing``). Every
+valid, ready and credit output must match always, and every header, address,
 command and job-end record that travels with a valid whenever it is asserted.
 Both copies power up alike (``zinit -all``) and every unknown value is free
 per copy (``setundef -anyseq``), so only secrets tell the copies apart. The
@@ -85,29 +94,88 @@ violations included.
    * - ``bank``
      - ``apy_keymem_bank``
      - unbounded
+   * - ``twiddle``
+     - ``apy_twiddle`` at ``LANES = 2``
+     - unbounded
+   * - ``mover``
+     - ``apy_mover`` (target port and its landing FIFO)
+     - unbounded
    * - ``core``
-     - ``apy_core`` at ``LANES = 2`` with its sequencer, compute pipeline,
-       scratchpad ports, mover and key port, and ``apy_keymem_bank``
+     - ``apy_core`` at ``LANES = 2`` with its sequencer, scratchpad, key port
+       and mover arbiter, and the other three units of the core in stand-ins
      - unbounded
 
-Every task runs ABC's signal correspondence, which proves by induction which
-signals of the two copies hold equal values, and then PDR on what is left,
-which for a data-oblivious unit is nothing. The core needs one invariant
-beyond this. The landing FIFO of its mover holds program beats and notices,
-whose data is public, in the same bits as secret scratchpad and seed beats,
-so the copies agree on an entry's data only where its header says the data is
-public. Signal correspondence pairs whole signals only, so the harness
-asserts the public part equal for every row of the FIFO's RAM, its read
-register and its two output registers (``public_part`` in
-``apy_core_ct_fv``). Signal correspondence
-proves these assertions along with the flop pairs, and with them every output
-of the miter.
+Every task runs ABC's latch correspondence, which merges the flop pairs of the
+two copies that are plainly equal, then its signal correspondence, which
+proves by induction which of the remaining signals of the two copies hold
+equal values, and then PDR on what is left, which for a data-oblivious unit is
+nothing. The mover needs one invariant beyond this. Its landing FIFO holds
+program beats and notices, whose data is public, in the same bits as secret
+scratchpad and seed beats, so the copies agree on an entry's data only where
+its header says the data is public.
+Signal correspondence pairs whole signals only, so the harness asserts the
+public part equal for every row of the FIFO's RAM, its read register and its
+two output registers (``public_part`` in ``apy_mover_ct_fv``). Signal
+correspondence proves these assertions along with the flop pairs, and with
+them every output of the miter.
+
+The core's proof is composed from the unit proofs. In the ``core`` task the
+compute pipeline, the twiddle store and the mover are replaced by stand-ins
+(``apy_exec_free``, ``apy_twiddle_free`` and ``apy_mover_free``), which give
+both copies one free value on each public output and each copy its own free
+value on everything else. A stand-in thus takes exactly what its unit task
+proves, and the core harness proves, as assertions of its own, the condition
+under which the unit task proves it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assumed at the core (stand-in) and proved in the unit task
+     - Proved at the core, the condition of the unit task
+   * - compute pipeline, task ``exec``
+     - command ready, done valid, idle, read and write enables and lookup
+       valid are equal in every cycle, and so are the done tag while done
+       valid is asserted, the row of a bank while its read enable is asserted,
+       row and mask while its write enable is asserted, and the lookup fields
+       while the lookup valid is asserted
+     - job constants, command valid and command, the mover's steal and the
+       twiddle answer's valid are equal in every cycle
+   * - twiddle store, task ``twiddle``
+     - the answer's valid is equal in every cycle
+     - seed write valid and lookup valid are equal in every cycle, the seed
+       address while the seed write valid is asserted and the lookup fields
+       while the lookup valid is asserted
+   * - mover, task ``mover``
+     - request and response credits, response valid, landing credit,
+       scratchpad read and write requests, seed valid, program beat valid and
+       notice valid are equal in every cycle, and so are the response header,
+       each requested row, the seed address, the program beat with its job
+       and the notice while their valid or request is asserted
+     - the scratchpad's read and write grants to the mover are equal in every
+       cycle (its network inputs come from the harness as in task ``mover``)
+
+Write data, read data, twiddles, seed data and response data are free per
+copy on both sides. The unit tasks assert their outputs in every cycle, reset
+cycles included, because the stand-ins take them so. None of the three units
+has a path from an input to an output within one cycle (every output comes
+from a register), so the unit proofs and the core proof do not lean on each
+other within a cycle: by induction over cycles, the units' inputs are equal up
+to a cycle, so their outputs are equal in the next, and the core's proof then
+gives equal inputs in that cycle too. A change that adds such a path to one of
+these units needs this argument made again.
+
+The key bank is not in the ``core`` task. It has no connection to the core in
+the miter, and task ``bank`` proves the same miter of it, so ``core`` builds
+the pair without it (``KEY_BANK = 0`` of ``apy_core_ct_pair``). The simulation
+miter below keeps it.
 
 The proofs leave these to the simulation miter below and to the top-level
 ``ct_a`` and ``ct_b`` pair:
 
 - the real Montgomery multiplier and the real RAM models, which the proofs
-  replace (the multiplier's latency has its own proof),
+  replace (the multiplier's latency has its own proof), and the units in
+  stand-ins together with the rest of the core in one model,
 - builds with more lanes, and the dispatcher, DMA and network around a core,
 - whole jobs from descriptor to completion on the manager port, which only
   the top-level pair compares.
@@ -242,14 +310,18 @@ network checker below counts the same way in every top-level simulation.
 Results
 -------
 
-The figures below come from runs of each task on an eight-core machine shared
-with other work, at most two at a time. ``run.sh`` runs up to one task per core
-at once unless ``FORMAL_JOBS`` says otherwise, and reports each task's wall
-time and processor time. The proofs take about 28 minutes of processor time in
-all, and the ``core`` task alone takes 20 of them, so ``make formal`` takes
-about 20 minutes however many cores it has. A full run of ``make formal`` with
-two tasks at once took 21 minutes. Each task's limit is set in its ``.sby``
-file.
+The figures below come from one run of ``make formal`` as CI runs it, two
+tasks at a time (``FORMAL_JOBS=2``), on the eight-processor machine while
+other work shared it (load average 2 to 4). ``run.sh`` starts the tasks in the
+order of their processor time in ``dv/formal/proofs.txt``, longest first, and
+reports each task's wall time and processor time. The proofs took 1,272 s of
+processor time in all, the longest task was ``mover`` (343 s), and the whole
+``make formal`` took 700 s, the Verilator simulation and its build included.
+Each task's limit is set in its ``.sby`` file: 600 s for the Montgomery tasks,
+900 s for key isolation and 1,200 s for the others, so every task finished
+within a third of its limit. Processor times on this machine vary with the
+work beside them. The ``cancel`` task, whose proof did not change, took 12 s
+in an earlier run and 33 s on the day of this one.
 
 .. list-table::
    :header-rows: 1
@@ -262,128 +334,141 @@ file.
      - Processor time
    * - Montgomery, ``pipeline``
      - pass
-     - 10, complete
-     - smtbmc, Yices
-     - 106 s
-     - 104 s
+     - unbounded (k-induction, 1)
+     - smtbmc, Bitwuzla
+     - 23 s
+     - 22 s
    * - Montgomery, ``cancel``
      - pass
      - combinational
      - smtbmc, Bitwuzla
-     - 12 s
-     - 12 s
+     - 29 s
+     - 29 s
    * - Montgomery, ``result``
      - pass
      - combinational
      - smtbmc, Yices
-     - under 1 s
-     - under 1 s
+     - 2 s
+     - 1 s
    * - constant time, ``exec``
      - pass
      - unbounded
-     - ABC scorr and pdr
-     - 10 s
-     - 9 s
+     - ABC lcorr, scorr and pdr
+     - 15 s
+     - 16 s
    * - constant time, ``bank``
      - pass
      - unbounded
-     - ABC scorr and pdr
-     - 35 s
-     - 26 s
+     - ABC lcorr, scorr and pdr
+     - 15 s
+     - 19 s
+   * - constant time, ``twiddle``
+     - pass
+     - unbounded
+     - ABC lcorr, scorr and pdr
+     - 2 s
+     - 2 s
+   * - constant time, ``mover``
+     - pass
+     - unbounded
+     - ABC lcorr, scorr and pdr
+     - 343 s
+     - 384 s
    * - constant time, ``core``
      - pass
      - unbounded
-     - ABC scorr and pdr
-     - 1,195 s
-     - 1,195 s
+     - ABC lcorr, scorr and pdr
+     - 38 s
+     - 43 s
    * - key isolation, ``bank``
      - pass
      - unbounded (k-induction, 1)
      - smtbmc, Boolector
-     - 16 s
-     - 15 s
+     - 80 s
+     - 80 s
    * - key isolation, ``network``
      - pass
      - unbounded (k-induction, 2)
      - smtbmc, Yices
-     - 61 s
-     - 63 s
+     - 90 s
+     - 99 s
    * - key isolation, ``cover``
      - reached at step 9
      - 12
      - smtbmc, Yices
-     - 28 s
-     - 28 s
+     - 56 s
+     - 58 s
    * - network, ``credits``
      - pass
      - unbounded (k-induction, 4)
      - smtbmc, Yices
-     - under 1 s
-     - under 1 s
+     - 1 s
+     - 2 s
    * - network, ``fifo``
      - pass
      - unbounded
      - ABC pdr
-     - under 1 s
-     - under 1 s
+     - 2 s
+     - 2 s
    * - network, ``order``
      - pass
      - unbounded
      - ABC pdr
-     - 69 s
-     - 68 s
+     - 154 s
+     - 153 s
    * - network, ``sent``
      - pass
      - unbounded
      - ABC pdr
-     - 30 s
-     - 29 s
+     - 61 s
+     - 62 s
    * - network, ``route``
      - pass
      - unbounded
      - ABC pdr
-     - 30 s
-     - 30 s
+     - 93 s
+     - 93 s
    * - network, ``packets``
      - pass
      - unbounded
      - ABC pdr
-     - 42 s
-     - 42 s
+     - 123 s
+     - 124 s
    * - network, ``bound``
      - pass
      - unbounded
      - ABC pdr
-     - 32 s
-     - 32 s
+     - 80 s
+     - 80 s
    * - network, ``cover``
      - reached
      - 16
      - smtbmc, Yices
-     - 1 s
-     - 1 s
+     - 3 s
+     - 3 s
    * - constant time, simulator
      - pass
      - 6,000 cycles, 4 jobs
      -
-     - under 1 s
+     - 1 s
      -
    * - constant time, Verilator
      - pass
      - 6,000 cycles, 4 jobs
      -
-     - 21 s with its build
+     - 61 s with its build
      -
 
-Every proof holds for all time. The Montgomery ``pipeline`` task is complete
-at its depth, ``cancel`` and ``result`` are combinational, and the others are
-unbounded and start from reset. The key isolation proofs name the
-bank's tag, FIFO, mask-stage and output registers and the network planes'
-input FIFOs, route queues, registered requests, locks and output registers, and the constant-time proof names
-the rows and output registers of the mover's landing FIFO, so a change to
-those units may need the invariants restated. The network proof covers the
-plane, not the routing and source stamping of ``apy_noc``, which the key
-isolation proof exercises at one core.
+Every proof holds for all time. ``cancel`` and ``result`` are combinational,
+and the others are unbounded and start from reset. The key isolation proofs
+name the bank's tag, FIFO, mask-stage and output registers and the network
+planes' input FIFOs, route queues, registered requests, locks and output
+registers, the constant-time proof of the mover names the rows and output
+registers of its landing FIFO, and the core's stand-ins name the ports of the
+units they replace, so a change to those units may need the invariants or
+stand-ins restated. The network proof covers the plane, not the routing and
+source stamping of ``apy_noc``, which the key isolation proof exercises at one
+core.
 
 Checkers in simulation
 ----------------------

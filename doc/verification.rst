@@ -75,15 +75,28 @@ of them runs first. A request of the script to host memory (profile, hold,
 release, watch or abort) therefore takes effect on host memory's next edge
 whichever ran first, and a testbench register is read at the falling edge.
 
-CI (``.ci/run``) runs lint, test, formal, elab and mutants side by side, and
-coverage after test. Each step writes its own log under ``build/ci``, the log
-of every failed step is printed at the end, and any failed step fails the run.
-Test holds the longest path, so it gets every processor and runs its parts in
-parallel, while formal and mutants get half as many each. On a clean clone on
-the eight-processor machine the whole run took 22 minutes 45 seconds, and
-formal set its length with the core's constant-time proof (1,250 s of its
-1,349 s). The run of the release tree took 28 minutes 33 seconds, because
-another run shared the machine for its first ten minutes.
+CI (``.ci/run``) runs its work as a list of steps, each with the number of
+processors it may use and the steps it waits for. A step starts once the steps
+it waits for have passed and its processors are free, taken in the order of
+the list, which puts the longest first, so the processors in use never exceed
+what ``nproc`` reports. Test runs as its parts (``make top``, ``top-random``,
+``unit``, ``model-test`` and ``ct-compare``, then ``perf``), and lint as one
+step per shipped build, so that the short steps fill the processors around
+the long ones. ``make top`` runs half as many tests at once as there are
+processors and gets two processors more for its two Verilator builds, which
+then compile with one job each (``VERILATOR_BUILD_JOBS``). Formal runs two
+proofs at a time, longest first (``dv/formal/proofs.txt``), and mutants two
+faults at a time. Coverage waits for ``make top`` and the unit tests. Each
+step writes its own log under ``build/ci``, the log of every failed step is
+printed at the end, and any failed step fails the run. The closing lines give
+each step's result, seconds and processors, and the time of the whole run.
+Another block's checks join the run as lines of the list, and its proofs as
+lines of ``dv/formal/proofs.txt``.
+
+On the eight-processor machine, with other work beside it, ``make formal``
+took 700 s as CI runs it, two proofs at a time, and its longest proof 343 s
+(*Formal proofs*, section *Results*). The whole run with this schedule has not
+yet been timed on a quiet machine.
 
 Top-level tests
 ---------------
