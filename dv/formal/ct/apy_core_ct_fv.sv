@@ -1,27 +1,27 @@
 // Two-copy miter of one core. Every handshake, valid, address and header at the outputs must match
 // cycle for cycle.
 module apy_core_ct_fv (
-    input logic                                           clk,
-    input logic                                           rst_n,
+    input logic                              clk,
+    input logic                              rst_n,
     // core, public
-    input logic                                           disp_core_job_valid,
-    input apy_pkg::job_t                                  disp_core_job,
-    input logic                                           disp_core_end_ready,
-    input logic                                           disp_core_abort_valid,
-    input logic                                           disp_core_abort_job_id,
-    input logic                                           dma_core_cmd_ready,
-    input logic                                           dma_core_seed_ready,
-    input logic                                           dma_core_abort_done,
-    input logic                                           noc_core_req_credit,
-    input apy_pkg::flit_hdr_t                             noc_core_rsp_hdr,
-    input logic                                           noc_core_rsp_valid,
-    input apy_pkg::flit_hdr_t                             noc_core_tgt_req_hdr,
-    input logic               [             255:0]        noc_core_tgt_req_public_data,
-    input logic                                           noc_core_tgt_req_valid,
-    input logic                                           noc_core_tgt_rsp_credit,
+    input logic                              disp_core_job_valid,
+    input apy_pkg::job_t                     disp_core_job,
+    input logic                              disp_core_end_ready,
+    input logic                              disp_core_abort_valid,
+    input logic                              disp_core_abort_job_id,
+    input logic                              dma_core_cmd_ready,
+    input logic                              dma_core_seed_ready,
+    input logic                              dma_core_abort_done,
+    input logic                              noc_core_req_credit,
+    input apy_pkg::flit_hdr_t                noc_core_rsp_hdr,
+    input logic                              noc_core_rsp_valid,
+    input apy_pkg::flit_hdr_t                noc_core_tgt_req_hdr,
+    input logic               [255:0]        noc_core_tgt_req_public_data,
+    input logic                              noc_core_tgt_req_valid,
+    input logic                              noc_core_tgt_rsp_credit,
     // core, secret
-    input logic               [               1:0][255:0] noc_core_rsp_data,
-    input logic               [               1:0][255:0] noc_core_tgt_req_secret_data
+    input logic               [  1:0][255:0] noc_core_rsp_data,
+    input logic               [  1:0][255:0] noc_core_tgt_req_secret_data
 );
 
   import apy_pkg::*;
@@ -77,22 +77,22 @@ module apy_core_ct_fv (
 
   // Public outputs of the compute pipeline, one free value that both copies of apy_exec_free read
   typedef struct packed {
-    logic                         cmd_ready;
-    logic                         done_valid;
-    logic [3:0]                   done_tag;
-    logic                         idle;
-    logic [SPAD_BANKS-1:0]        rd_en;
+    logic                                  cmd_ready;
+    logic                                  done_valid;
+    logic [3:0]                            done_tag;
+    logic                                  idle;
+    logic [SPAD_BANKS-1:0]                 rd_en;
     logic [SPAD_BANKS-1:0][SPAD_ROW_W-1:0] rd_row;
-    logic [SPAD_BANKS-1:0]        wr_en;
+    logic [SPAD_BANKS-1:0]                 wr_en;
     logic [SPAD_BANKS-1:0][SPAD_ROW_W-1:0] wr_row;
-    logic [SPAD_BANKS-1:0][1:0]   wr_mask;
-    logic                         twid_valid;
-    logic                         twid_buffer;
-    logic [3:0]                   twid_layers;
-    logic [31:0]                  twid_q;
-    logic [31:0]                  twid_qinv;
-    logic [LANES-1:0][11:0]       twid_index;
-    logic [LANES-1:0]             twid_negate;
+    logic [SPAD_BANKS-1:0][1:0]            wr_mask;
+    logic                                  twid_valid;
+    logic                                  twid_buffer;
+    logic [3:0]                            twid_layers;
+    logic [31:0]                           twid_q;
+    logic [31:0]                           twid_qinv;
+    logic [LANES-1:0][11:0]                twid_index;
+    logic [LANES-1:0]                      twid_negate;
   } exec_public_t;
 
   exec_public_t exec_shared;

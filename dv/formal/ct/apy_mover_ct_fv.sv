@@ -3,42 +3,42 @@
 // address, program beat and notice while its valid or request is asserted, must match cycle for
 // cycle, reset included, because the core's proof takes them so.
 module apy_mover_ct_fv (
-    input logic                                clk,
-    input logic                                rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // public
-    input apy_pkg::flit_hdr_t                  noc_core_tgt_req_hdr,
-    input logic               [   255:0]       noc_core_tgt_req_public_data,
-    input logic                                noc_core_tgt_req_valid,
-    input logic                                noc_core_tgt_rsp_credit,
-    input logic               [     7:0]       spad_tgt_wr_grant,
-    input logic               [     7:0]       spad_tgt_rd_grant,
+    input apy_pkg::flit_hdr_t                      noc_core_tgt_req_hdr,
+    input logic               [255:0]              noc_core_tgt_req_public_data,
+    input logic                                    noc_core_tgt_req_valid,
+    input logic                                    noc_core_tgt_rsp_credit,
+    input logic               [  7:0]              spad_tgt_wr_grant,
+    input logic               [  7:0]              spad_tgt_rd_grant,
     // secret, each copy its own
-    input logic               [1:0][255:0]     noc_core_tgt_req_secret_data,
-    input logic               [1:0][7:0][63:0] spad_rd_data
+    input logic               [  1:0][255:0]       noc_core_tgt_req_secret_data,
+    input logic               [  1:0][  7:0][63:0] spad_rd_data
 );
 
   import apy_pkg::*;
 
   localparam int unsigned COPIES = 2;
 
-  logic      [COPIES-1:0]                                  req_credit;
-  flit_t     [COPIES-1:0]                                  rsp_flit;
-  logic      [COPIES-1:0]                                  rsp_valid;
-  logic      [COPIES-1:0]                                  land_credit;
-  logic      [COPIES-1:0][SPAD_BANKS-1:0]                  wr_req;
-  logic      [COPIES-1:0][SPAD_BANKS-1:0][SPAD_ROW_W-1:0]  wr_row;
-  logic      [COPIES-1:0][SPAD_BANKS-1:0]                  rd_req;
-  logic      [COPIES-1:0][SPAD_BANKS-1:0][SPAD_ROW_W-1:0]  rd_row;
-  logic      [COPIES-1:0]                                  seed_valid;
-  logic      [COPIES-1:0][           4:0]                  seed_addr;
-  logic      [COPIES-1:0]                                  prog_valid;
-  logic      [COPIES-1:0]                                  prog_job_id;
-  logic      [COPIES-1:0][    BEAT_W-1:0]                  prog_data;
-  logic      [COPIES-1:0]                                  notice_valid;
-  cmd_done_t [COPIES-1:0]                                  notice;
+  logic      [COPIES-1:0]                                 req_credit;
+  flit_t     [COPIES-1:0]                                 rsp_flit;
+  logic      [COPIES-1:0]                                 rsp_valid;
+  logic      [COPIES-1:0]                                 land_credit;
+  logic      [COPIES-1:0][SPAD_BANKS-1:0]                 wr_req;
+  logic      [COPIES-1:0][SPAD_BANKS-1:0][SPAD_ROW_W-1:0] wr_row;
+  logic      [COPIES-1:0][SPAD_BANKS-1:0]                 rd_req;
+  logic      [COPIES-1:0][SPAD_BANKS-1:0][SPAD_ROW_W-1:0] rd_row;
+  logic      [COPIES-1:0]                                 seed_valid;
+  logic      [COPIES-1:0][           4:0]                 seed_addr;
+  logic      [COPIES-1:0]                                 prog_valid;
+  logic      [COPIES-1:0]                                 prog_job_id;
+  logic      [COPIES-1:0][    BEAT_W-1:0]                 prog_data;
+  logic      [COPIES-1:0]                                 notice_valid;
+  cmd_done_t [COPIES-1:0]                                 notice;
 
   // Reset in the first cycle
-  logic first_cycle_q = 1'b1;
+  logic                                                   first_cycle_q = 1'b1;
 
   always_ff @(posedge clk) first_cycle_q <= 1'b0;
 
@@ -110,7 +110,8 @@ module apy_mover_ct_fv (
     assert (seed_valid[0] == seed_valid[1]);
     if (seed_valid[0]) assert (seed_addr[0] == seed_addr[1]);
     assert (prog_valid[0] == prog_valid[1]);
-    if (prog_valid[0]) assert ((prog_job_id[0] == prog_job_id[1]) && (prog_data[0] == prog_data[1]));
+    if (prog_valid[0])
+      assert ((prog_job_id[0] == prog_job_id[1]) && (prog_data[0] == prog_data[1]));
     assert (notice_valid[0] == notice_valid[1]);
     if (notice_valid[0]) assert (notice[0] == notice[1]);
   end

@@ -2,21 +2,21 @@
 // data. The answers must come in the same cycles. An address or lookup field is public only while
 // its valid is asserted, as the core's proof needs.
 module apy_twiddle_ct_fv (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    seed_valid,
-    input logic [       4:0]       seed_addr,
-    input logic                    req_valid,
-    input logic                    req_buffer,
-    input logic [       3:0]       req_layers,
-    input logic [      31:0]       req_q,
-    input logic [      31:0]       req_qinv,
-    input logic [       1:0][11:0] req_index,
-    input logic [       1:0]       req_negate,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               seed_valid,
+    input logic [ 4:0]        seed_addr,
+    input logic               req_valid,
+    input logic               req_buffer,
+    input logic [ 3:0]        req_layers,
+    input logic [31:0]        req_q,
+    input logic [31:0]        req_qinv,
+    input logic [ 1:0][ 11:0] req_index,
+    input logic [ 1:0]        req_negate,
     // each copy its own
-    input logic [       1:0][255:0] seed_data,
-    input logic [       1:0][  4:0] own_seed_addr,
-    input logic [       1:0][ 94:0] own_req
+    input logic [ 1:0][255:0] seed_data,
+    input logic [ 1:0][  4:0] own_seed_addr,
+    input logic [ 1:0][ 94:0] own_req
 );
 
   localparam int unsigned COPIES = 2;
@@ -31,8 +31,8 @@ module apy_twiddle_ct_fv (
     logic [LANES-1:0]       negate;
   } lookup_t;
 
-  lookup_t           shared_req;
-  logic [COPIES-1:0] rsp_valid;
+  lookup_t              shared_req;
+  logic    [COPIES-1:0] rsp_valid;
 
   assign shared_req = '{
           buffer: req_buffer,

@@ -135,7 +135,7 @@ package apy_mont_mul_fv_pkg;
   // Final sum and the subtraction by mask
   function automatic logic [WIDTH-1:0] stage7(input stage6_t p);
     logic [WIDTH-1:0] t_sum;
-    logic [WIDTH:0] t_minus_q;
+    logic [  WIDTH:0] t_minus_q;
     t_sum = p.sum_high + WIDTH'(p.mq_carry);
     t_minus_q = (WIDTH + 1)'(p.sum_high) + (WIDTH + 1)'(p.mq_carry) - (WIDTH + 1)'(p.q);
     return t_minus_q[WIDTH] ? t_sum : t_minus_q[WIDTH-1:0];
