@@ -74,8 +74,8 @@ back any value, each copy its own, and the Montgomery multipliers by their
 valid pipeline with a free product, since the product is data only. The RAM of
 the mover's landing FIFO keeps each row's header and the data of a program
 beat or notice, which are public, while the data of a scratchpad or seed beat
-reads back as any value, each copy its own (``apy_ram_1r1w_landing``). Every
-valid, ready and credit output must match always, and every header, address,
+reads back as any value, each copy its own, which covers whatever secret the
+row held (``apy_ram_1r1w_landing``). Every valid, ready and credit output must match always, and every header, address,
 command and job-end record that travels with a valid whenever it is asserted.
 Both copies power up alike (``zinit -all``) and every unknown value is free
 per copy (``setundef -anyseq``), so only secrets tell the copies apart. The
@@ -112,12 +112,11 @@ equal values, and then PDR on what is left, which for a data-oblivious unit is
 nothing. The mover needs one invariant beyond this. Its landing FIFO holds
 program beats and notices, whose data is public, in the same bits as secret
 scratchpad and seed beats, so the copies agree on an entry's data only where
-its header says the data is public.
-Signal correspondence pairs whole signals only, so the harness asserts the
-public part equal for every row of the FIFO's RAM, its read register and its
-two output registers (``public_part`` in ``apy_mover_ct_fv``). Signal
-correspondence proves these assertions along with the flop pairs, and with
-them every output of the miter.
+its header says the data is public. Signal correspondence pairs whole signals
+only, so the harness asserts the public part equal for every row of the FIFO's
+RAM, its read register and its two output registers (``public_part`` in
+``apy_mover_ct_fv``). Signal correspondence proves these assertions along with
+the flop pairs, and with them every output of the miter.
 
 The core's proof is composed from the unit proofs. In the ``core`` task the
 compute pipeline, the twiddle store and the mover are replaced by stand-ins
