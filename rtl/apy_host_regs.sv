@@ -9,7 +9,14 @@ module apy_host_regs
   import apy_host_pkg::*;
 #(
     parameter int unsigned CORES = 8,
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 4,
+    parameter logic [31:0] ID_WORD = ID_VALUE,
+    parameter logic [31:0] CONFIG_WORD = {
+      VERSION, 4'd0, 4'(RINGS), 4'd0, 4'(LANES), 3'd0, 5'(CORES)
+    },
+    // Without contexts, CONTEXT reads zero and is not needed to enable a
+    // ring, and RELEASE is ignored
+    parameter bit CONTEXTS = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -148,7 +155,7 @@ module apy_host_regs
     assign control_write = selected && (write_word == RING_CONTROL);
     assign abort_request = w_data_q[CONTROL_ABORT];
     assign enable_request = w_data_q[CONTROL_ENABLE];
-    assign enable_allowed = setup_allowed && (ctx_q[ring] != '0) &&
+    assign enable_allowed = setup_allowed && (!CONTEXTS || (ctx_q[ring] != '0)) &&
         (size_q[ring] >= SIZE_W'(MIN_RING_SIZE)) && (size_q[ring] <= SIZE_W'(MAX_RING_SIZE));
 
     // ABORT on an enabled ring wins over the ENABLE bit of the same write, so
@@ -192,7 +199,7 @@ module apy_host_regs
             RING_CQ_BASE_LO: cq_base_q[ring][31:5] <= w_data_q[31:5];
             RING_CQ_BASE_HI: cq_base_q[ring][63:32] <= w_data_q;
             RING_SIZE:       size_q[ring] <= w_data_q[SIZE_W-1:0];
-            default:         ctx_q[ring] <= w_data_q[CTX_W-1:0];
+            default:         if (CONTEXTS) ctx_q[ring] <= w_data_q[CTX_W-1:0];
           endcase
         end
 
@@ -232,7 +239,7 @@ module apy_host_regs
   logic [CTX_W-1:0] release_ctx_q;
   logic             release_refused_q;
 
-  assign release_write = write_global_hit && (write_addr == REG_RELEASE);
+  assign release_write = CONTEXTS && write_global_hit && (write_addr == REG_RELEASE);
   assign release_request_ctx = w_data_q[CTX_W-1:0];
 
   always_comb begin
@@ -343,13 +350,8 @@ module apy_host_regs
   always_comb begin
     global_rdata = '0;
     case (read_addr)
-      REG_ID: global_rdata = ID_VALUE;
-      REG_CONFIG: begin
-        global_rdata[4:0]   = 5'(CORES);
-        global_rdata[11:8]  = 4'(LANES);
-        global_rdata[19:16] = 4'(RINGS);
-        global_rdata[31:24] = VERSION;
-      end
+      REG_ID: global_rdata = ID_WORD;
+      REG_CONFIG: global_rdata = CONFIG_WORD;
       REG_STATUS: global_rdata[1:0] = {disp_regs_release_busy, disp_regs_reset_busy};
       REG_ERROR: global_rdata[0] = release_refused_q;
       REG_IRQ_STATUS: global_rdata[IRQ_W-1:0] = irq_status_q;

@@ -1,0 +1,21 @@
+rtl/apy_pkg.sv
+rtl/apy_host_pkg.sv
+rtl/apy_rns_pkg.sv
+rtl/apy_fifo.sv
+rtl/apy_fifo_ram.sv
+rtl/apy_rr_arb.sv
+rtl/apy_rst_sync.sv
+rtl/apy_ram_1r1w.sv
+rtl/apy_ram_1rw.sv
+rtl/apy_csel_add.sv
+rtl/apy_mul_half.sv
+rtl/apy_host_regs.sv
+rtl/apy_dispatch_ring.sv
+rtl/apy_rns_ctrl.sv
+rtl/apy_rns_dma.sv
+rtl/apy_rns_table.sv
+rtl/apy_rns_tile.sv
+rtl/apy_rns_keyfifo.sv
+rtl/apy_rns_obuf.sv
+rtl/apy_rns_mac.sv
+rtl/apy_rns_top.sv
