@@ -4,14 +4,16 @@ SYNTH          ?= gatesyn
 SYNTH_DIR      ?= $(or $(BUILD),build)/synth
 SYNTH_CORES    ?= 8
 SYNTH_LANES    ?= 4
+SYNTH_MACS     ?= 16
 SYNTH_THREADS  ?= $(shell nproc)
 ASAP7_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 UNIT           ?= apy_lane
 UNIT_PARAMS    ?=
+UNIT_FILES     ?= rtl/apy.f
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit synth-rns
 
-# One block: $(call synth_block,TOP,PARAMS,FOLDER)
+# One block: $(call synth_block,TOP,PARAMS,FOLDER,FILE_LIST)
 # A missing report or a unit that misses the clock fails the target.
 define synth_block
 	@test -f "$(ASAP7_PLATFORM)/lib/NLDM/fakeram7_256x256.lib" \
@@ -19,7 +21,7 @@ define synth_block
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "synth $(1) $(2)"
 	@$(SYNTH) tools/synth.tcl top $(1) params "$(2)" platform $(ASAP7_PLATFORM) \
-	  sdc syn/apy.sdc files rtl/apy.f threads $(SYNTH_THREADS) out $(3) > $(3)/synth.log 2>&1 \
+	  sdc syn/apy.sdc files $(4) threads $(SYNTH_THREADS) out $(3) > $(3)/synth.log 2>&1 \
 	  || { tail -20 $(3)/synth.log; exit 1; }
 	@for report in results.txt cells.txt units.txt netlist.v; do \
 	  test -s $(3)/$$report || { echo "missing report $(3)/$$report"; exit 1; }; \
@@ -33,8 +35,12 @@ endef
 
 # The default build, every unit kept as a module of its own
 synth:
-	$(call synth_block,apy_top,CORES $(SYNTH_CORES) LANES $(SYNTH_LANES),$(SYNTH_DIR)/apy_top)
+	$(call synth_block,apy_top,CORES $(SYNTH_CORES) LANES $(SYNTH_LANES),$(SYNTH_DIR)/apy_top,rtl/apy.f)
+
+# The RNS pipeline at its default size
+synth-rns:
+	$(call synth_block,apy_rns_top,MACS $(SYNTH_MACS),$(SYNTH_DIR)/apy_rns_top,rtl/rns.f)
 
 # One module alone, as in make synth-unit UNIT=apy_seq
 synth-unit:
-	$(call synth_block,$(UNIT),$(UNIT_PARAMS),$(SYNTH_DIR)/$(UNIT))
+	$(call synth_block,$(UNIT),$(UNIT_PARAMS),$(SYNTH_DIR)/$(UNIT),$(UNIT_FILES))

@@ -38,15 +38,26 @@ array set unit_of_instance {
   u_dispatch  dispatch
   u_host_regs host_regs
   u_core      core
+  u_ctrl      ctrl
+  u_mac       mac
+  u_table     table
+  u_tile      tile
+  u_keyfifo   keyfifo
+  u_obuf      obuf
 }
 # Unit modules below each module that holds any
 array set units_below {
   apy_top  {apy_core apy_noc apy_keymem apy_dma apy_dispatch apy_host_regs}
   apy_core {apy_exec apy_seq apy_spad apy_twiddle apy_mover apy_keyport}
   apy_exec {apy_lane}
+  apy_rns_top {
+    apy_rns_ctrl apy_rns_dma apy_rns_mac apy_rns_table apy_rns_tile apy_rns_keyfifo apy_rns_obuf
+    apy_host_regs
+  }
 }
 set unit_order {
-  lane exec seq spad twiddle mover keyport core noc keymem dma dispatch host_regs top
+  lane exec seq spad twiddle mover keyport core noc keymem ctrl mac table tile keyfifo obuf dma
+  dispatch host_regs top
 }
 
 # Libraries
@@ -117,7 +128,7 @@ report_estimate -path_count 4 > $option(out)/estimate.txt
 report_memories > $option(out)/memories.txt
 
 # A unit built alone shows its own logic under its module name
-set top_label [expr {$option(top) eq "apy_top" ? "top" : $option(top)}]
+set top_label [expr {$option(top) in {apy_top apy_rns_top} ? "top" : $option(top)}]
 
 # Unit of a pin or cell name
 # Kept levels are joined by a slash and flattened ones by a dot, so the last
