@@ -16,6 +16,10 @@ SIMULATORS  ?= sim,verilator
 LINT_BUILDS ?= 8:4 1:2 2:2 4:8 16:4
 ELAB_BUILDS ?= 8:4 1:2
 
+# RNS pipeline builds by MACS, the default first
+RNS_LINT_BUILDS ?= 16 8 32
+RNS_ELAB_BUILDS ?= 16 8
+
 UNIT_TESTS  := lane agen keybank fifo_ram
 
 # Verilator runs the top-level tests of builds up to this many cores
@@ -55,6 +59,11 @@ lint:
 	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
 	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
 	done
+	@for macs in $(RNS_LINT_BUILDS); do \
+	  echo "lint apy_rns_top MACS=$$macs"; \
+	  verilator --lint-only -Wall -f rtl/rns.f --top-module apy_rns_top -GMACS=$$macs || exit 1; \
+	  slang --quiet -f rtl/rns.f --top apy_rns_top -G MACS=$$macs || exit 1; \
+	done
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
@@ -62,6 +71,10 @@ elab:
 	  cores=$${build%%:*}; lanes=$${build##*:}; \
 	  echo "elab CORES=$$cores LANES=$$lanes"; \
 	  $(call elab_run,apy_top,rtl/apy.f,-G CORES=$$cores -G LANES=$$lanes) || exit 1; \
+	done
+	@for macs in $(RNS_ELAB_BUILDS); do \
+	  echo "elab apy_rns_top MACS=$$macs"; \
+	  $(call elab_run,apy_rns_top,rtl/rns.f,-G MACS=$$macs) || exit 1; \
 	done
 
 test: model-test unit top top-random perf
