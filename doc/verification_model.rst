@@ -401,3 +401,67 @@ and ``reset_traffic`` reads ``RESET_SWEEP_BUSY`` as one in its third access,
 so those accesses must end within the 256-cycle reset sweep. ``release`` and
 ``dr1_stale_slot`` read after a reset only what ``mem_init.hex`` placed, so
 the testbench may keep or reload memory at reset, but must not clear it.
+
+Apiary-RNS
+----------
+
+The RNS block has its own part of the model, written from the *Apiary-RNS
+interface specification*. It reuses the engine's register and ring model and
+host memory, and adds the descriptor and table checks, the arithmetic of the
+three operations and the host writes of each job in issue order. Its tests
+are the files ``dv/tests/cases/rns/rns_*.py``, and ``python3
+dv/model/gen_vectors.py --block rns --out build/rns_vectors --test all``
+writes their vectors, one folder per test.
+
+RNS vectors
+~~~~~~~~~~~
+
+The vector files have the same names, formats and meaning as the engine's,
+so the engine's host-memory model, register driver and write checker read
+them unchanged. ``regs.txt`` uses the same commands and testbench registers
+(``TB_PROFILE``, ``TB_HOLD``, ``TB_RELEASE``, the watch registers and the
+register pair).
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - RNS use
+   * - ``mem_init.hex``
+     - descriptors, tables and the data and key tiles
+   * - ``regs.txt``
+     - the register script; a test sets its traffic profile by a
+       ``TB_PROFILE`` write, otherwise the seed chooses it
+   * - ``expect_writes.txt``
+     - every data write beat and completion record, in the order the block
+       issues them (per address, the order is the order of the writes)
+   * - ``optional_writes.txt``
+     - beats of a stopped job (abort, reset or bus error), each written at
+       most once with the model's data or with ``WSTRB`` zero
+   * - ``errors.txt``
+     - ranges that answer SLVERR (2) or DECERR (3), on table, data, key or
+       output tiles
+   * - ``meta.txt``
+     - ``macs``, ``max_cycles`` and ``seed`` always; ``read_latency_min``
+       and ``read_latency_max`` (cycles from AR to the first R beat, both
+       ends included) only where the test fixes the read latency, which then
+       replaces the profile's read latency for the whole test
+   * - ``model_log.txt``
+     - every job with its sizes, table and outcome, for debugging only
+
+``meta.txt`` has no ``cores`` or ``lanes`` line, and a testbench built with
+another ``MACS`` than the file's must refuse the vectors. The results never
+depend on ``MACS``, so only the tests that exercise a build name 8 or 32.
+
+A completion record is compared in full (tag, status, phase and the zero
+words) except word 4, the cycle count, which is masked. It is compared as
+zero for a ``DESC_ERROR`` job, which never starts. The record of a job that
+ends ``ABORTED`` is compared in the same way, and so is one that ends
+``BUS_ERROR`` or ``TABLE_ERROR``.
+
+The figure tests are ``rns_fig_bconv``, ``rns_fig_ksip``,
+``rns_fig_lincomb`` and ``rns_fig_bconv_stream``, and ``rns_fig_ksip_lat200``
+and ``rns_fig_lincomb_lat200`` repeat the two read-channel workloads with
+``read_latency_min`` and ``read_latency_max`` at 200. Each figure test runs
+one ring with the jobs of its workload and nothing else, with traffic
+profile 0 set by the script before the first job.
