@@ -118,6 +118,10 @@ class JobRecord:
 
 
 class Block:
+    # Encodings of the descriptor and completion record
+    descriptor_type = Descriptor
+    completion_type = Completion
+
     def __init__(self, cores=1, lanes=2):
         self.cores = cores
         self.lanes = lanes
@@ -341,14 +345,14 @@ class Block:
             self.log.append(f"ring {ring_index} entry {entry}: descriptor read error")
             self._ring_error(ring_index)
             return
-        descriptor = Descriptor.decode(self.hostmem.read(address, 64))
+        descriptor = self.descriptor_type.decode(self.hostmem.read(address, 64))
         ring.sq_head = (ring.sq_head + 1) & POINTER_MASK
         reason = descriptor.error()
         if reason:
             if fate:
                 raise AmbiguousTest(f"a descriptor error cannot meet an {fate}")
             job = JobRecord(ring_index, valid=False)
-            record = Completion(descriptor.job_tag, STATUS_DESC_ERROR, cycles_known=True)
+            record = self.completion_type(descriptor.job_tag, STATUS_DESC_ERROR, cycles_known=True)
             self.log.append(f"ring {ring_index} job {descriptor.job_tag:#x}: DESC_ERROR ({reason})")
         else:
             accesses = Accesses()
@@ -364,7 +368,7 @@ class Block:
                                  partial)
             elif maybe and any(is_write for _, _, is_write in outcome.key_ranges):
                 raise AmbiguousTest("a job that may not be fetched writes key memory")
-            record = Completion(descriptor.job_tag, outcome.status, index=outcome.index,
+            record = self.completion_type(descriptor.job_tag, outcome.status, index=outcome.index,
                                 core=0, fault_count=outcome.fault_count,
                                 fault_line=outcome.fault_line,
                                 fault_line_valid=outcome.fault_line_valid,

@@ -76,13 +76,15 @@ def estimate_cycles(descriptor, program, lanes):
 
 
 class Scenario:
+    block_type = Block
+
     def __init__(self, name, seed, cores=1, lanes=2, base=DEFAULT_BASE):
         self.name = name
         self.seed = seed
         self.cores = cores
         self.lanes = lanes
         self.rng = np.random.default_rng(seed)
-        self.block = Block(cores=cores, lanes=lanes)
+        self.block = self.block_type(cores=cores, lanes=lanes)
         self.memory = self.block.hostmem
         self.commands = []
         self.notes = []
