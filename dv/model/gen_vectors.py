@@ -9,6 +9,7 @@ import sys
 MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
 REPO_DIR = os.path.dirname(os.path.dirname(MODEL_DIR))
 CASES_DIR = os.path.join(REPO_DIR, "dv", "tests", "cases")
+RNS_CASES_DIR = os.path.join(CASES_DIR, "rns")
 VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "optional_writes.txt", "errors.txt", "meta.txt",
                 "model_log.txt")
 
@@ -16,6 +17,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, MODEL_DIR)
 
 from apy_model import Scenario  # noqa: E402
+from apy_model.rns_scenario import RnsScenario  # noqa: E402
 
 
 def case_files(cases_dir):
@@ -40,10 +42,15 @@ def load_case(cases_dir, name):
     return module
 
 
-def build_case(cases_dir, name):
+def build_case(cases_dir, name, block="engine"):
     module = load_case(cases_dir, name)
-    scenario = Scenario(name, module.SEED, cores=getattr(module, "CORES", 1),
-                        lanes=getattr(module, "LANES", 2))
+    if block == "rns":
+        latency = getattr(module, "READ_LATENCY", None)
+        scenario = RnsScenario(name, module.SEED, macs=getattr(module, "MACS", 16),
+                               read_latency=latency)
+    else:
+        scenario = Scenario(name, module.SEED, cores=getattr(module, "CORES", 1),
+                            lanes=getattr(module, "LANES", 2))
     module.build(scenario)
     return scenario
 
@@ -52,9 +59,13 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder that receives one folder per test")
     parser.add_argument("--test", default="all", help="test name, or all")
-    parser.add_argument("--cases", default=CASES_DIR, help="folder of test case definitions")
+    parser.add_argument("--block", choices=("engine", "rns"), default="engine",
+                        help="the engine's tests, or those of the RNS block")
+    parser.add_argument("--cases", help="folder of test case definitions")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     args = parser.parse_args(argv)
+    if args.cases is None:
+        args.cases = RNS_CASES_DIR if args.block == "rns" else CASES_DIR
 
     names = case_files(args.cases)
     if args.list:
@@ -66,7 +77,7 @@ def main(argv=None):
         names = [args.test]
 
     for name in names:
-        scenario = build_case(args.cases, name)
+        scenario = build_case(args.cases, name, args.block)
         folder = os.path.join(args.out, name)
         if os.path.isdir(folder):
             for entry in VECTOR_FILES:
