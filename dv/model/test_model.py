@@ -25,6 +25,7 @@ from apy_model.block import JobRecord  # noqa: E402
 from apy_model.memory import Accesses, KeyMemory  # noqa: E402
 
 import gen_vectors  # noqa: E402
+import test_rns_model  # noqa: E402
 
 Q_MAX = arith.largest_ntt_prime(13)
 # (q, log2 N) with 2N dividing q - 1, so the transform is complete
@@ -575,6 +576,8 @@ def check_vector_folder(folder):
 def main():
     tests = [(name, value) for name, value in sorted(globals().items())
              if name.startswith("test_") and callable(value)]
+    tests += [(name, value) for name, value in sorted(vars(test_rns_model).items())
+              if name.startswith("test_") and callable(value)]
     passed = failed = 0
     for name, function in tests:
         start = time.time()
