@@ -3,7 +3,8 @@
 
 SIM            ?= poppy sim
 SIM_FLAGS      ?= --check on
-SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module apy_top
+# Random start state of every flop of one block: $(call SIM_RANDOM_INIT,SEED[,TOP])
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(or $(2),apy_top)
 
 ELAB_LINT      ?= gatesyn lint
 ELAB_FLAGS     ?= --rules chip --no-latches
