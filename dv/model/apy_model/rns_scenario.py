@@ -97,7 +97,9 @@ class RnsJob:
 
 def estimate_cycles(d, macs, latency):
     """Rough job length in cycles, only for time-outs."""
-    n = max(d.n, 64)
+    if d.error():
+        return 500
+    n = d.n
     if d.op == OP_BCONV:
         reads, writes, lane = d.terms, d.limbs, d.terms * (d.limbs + 1)
     elif d.op == OP_KSIP:

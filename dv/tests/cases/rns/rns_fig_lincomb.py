@@ -1,0 +1,10 @@
+"""Figure workload: LINCOMB read-channel occupancy, N = 4,096, E = 8, two operands."""
+
+SEED = 532
+
+
+def build(scenario):
+    scenario.memory_profile(0)
+    scenario.setup_ring(0, size=2)
+    scenario.submit(0, [scenario.lincomb(4096, scenario.moduli(8), operands=2)])
+    scenario.wait(0)

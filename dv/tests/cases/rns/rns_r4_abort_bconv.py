@@ -1,0 +1,52 @@
+"""Design-review case R4 for BCONV N = 1,024, S = 4, T = 8: abort, then a read error, each with 16 read bursts held.
+
+Another ring's job queued behind the stopped one must complete correctly.
+"""
+
+SEED = 522
+N = 1024
+STOPPED = 2
+OTHER = 5
+
+
+def job(scenario, moduli):
+    return scenario.bconv(N, moduli[:4], moduli[4:])
+
+
+def stop_round(scenario, moduli, abort, spread):
+    scenario.setup_ring(STOPPED, size=2)
+    scenario.setup_ring(OTHER, size=2)
+    if abort:
+        scenario.submit(STOPPED, [job(scenario, moduli)], fate="abort", partial=True)
+    else:
+        failing = job(scenario, moduli)
+        tile = failing.groups[0].tile(0, 3, 2)
+        scenario.error_range(tile, tile + 255, 2)
+        scenario.submit(STOPPED, [failing])
+    scenario.submit(OTHER, [job(scenario, moduli)])
+    if abort:
+        scenario.watch(STOPPED)
+    scenario.hold_port(total=16, hold_reads=True)
+    if abort:
+        scenario.abort(STOPPED)
+        scenario.idle(300)
+        scenario.arm_watch(STOPPED)
+    scenario.release_port(spread)
+    scenario.wait(STOPPED)
+    scenario.wait(OTHER)
+    scenario.disable_ring(OTHER)
+    if not abort:
+        scenario.disable_ring(STOPPED)
+
+
+def build(scenario):
+    scenario.memory_profile(0)
+    moduli = scenario.moduli(12)
+    stop_round(scenario, moduli, abort=True, spread=0)
+    stop_round(scenario, moduli, abort=False, spread=200)
+    stop_round(scenario, moduli, abort=True, spread=400)
+
+    # The aborted ring runs a clean job afterwards
+    scenario.setup_ring(STOPPED, size=2)
+    scenario.submit(STOPPED, [job(scenario, moduli)])
+    scenario.wait(STOPPED)
