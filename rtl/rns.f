@@ -13,6 +13,7 @@ rtl/apy_host_regs.sv
 rtl/apy_dispatch_ring.sv
 rtl/apy_rns_ctrl.sv
 rtl/apy_rns_dma.sv
+rtl/apy_rns_table_check.sv
 rtl/apy_rns_table.sv
 rtl/apy_rns_tile.sv
 rtl/apy_rns_keyfifo.sv
