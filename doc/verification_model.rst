@@ -406,12 +406,34 @@ Apiary-RNS
 ----------
 
 The RNS block has its own part of the model, written from the *Apiary-RNS
-interface specification*. It reuses the engine's register and ring model and
-host memory, and adds the descriptor and table checks, the arithmetic of the
-three operations and the host writes of each job in issue order. Its tests
-are the files ``dv/tests/cases/rns/rns_*.py``, and ``python3
-dv/model/gen_vectors.py --block rns --out build/rns_vectors --test all``
-writes their vectors, one folder per test.
+interface specification*. We reuse the engine's register file, rings, phase
+bits, abort handling and host memory, and replace the job itself. ``rns``
+holds the descriptor and table encodings and checks, the arithmetic and the
+units of a job with their reads and writes in issue order. ``rns_scenario``
+holds ``RnsBlock`` (the engine's block without contexts, cores or sweeps,
+with the RNS ``ID`` and ``CONFIG``) and ``RnsScenario``, the test builder with
+``bconv``, ``ksip`` and ``lincomb`` jobs, their tables and data. The engine's
+block and scenario name their descriptor, completion and block types as
+class attributes, so the RNS classes only override what differs.
+
+A job runs as the block would run it alone. Its table is read and checked,
+every result limb is computed from the inputs as they are before the job
+writes, and the output tiles are written unit by unit in the order of the
+specification. Each result word is the reduction of an exact sum of Python
+integers (Montgomery step, six masked subtractions, low 32 bits), so key
+words at or above p give exactly the defined value. Its tests are the files
+``dv/tests/cases/rns/rns_*.py``, and ``python3 dv/model/gen_vectors.py
+--block rns --out build/rns_vectors --test all`` writes their vectors, one
+folder per test. A test sets ``SEED``, and may set ``MACS`` (16 without it)
+and ``READ_LATENCY`` (a pair of cycles).
+
+For example, the smoke test is::
+
+    def build(scenario):
+        scenario.setup_ring(0, size=2)
+        job = scenario.lincomb(64, scenario.moduli(3), operands=2)
+        scenario.submit(0, [job])
+        scenario.wait(0)
 
 RNS vectors
 ~~~~~~~~~~~
@@ -465,3 +487,147 @@ and ``rns_fig_lincomb_lat200`` repeat the two read-channel workloads with
 ``read_latency_min`` and ``read_latency_max`` at 200. Each figure test runs
 one ring with the jobs of its workload and nothing else, with traffic
 profile 0 set by the script before the first job.
+
+Stops and refusals
+~~~~~~~~~~~~~~~~~~
+
+A bus error stops a job at a point that depends on timing, so the model
+splits its writes into expected and optional beats:
+
+* a table read error ends the job with ``BUS_ERROR`` and no data traffic,
+* a data or key read error in unit u makes every write of the units before
+  u optional, and the units from u on write nothing,
+* a write error makes the writes up to the failing tile expected (they were
+  all issued whole before its response) and every later write optional.
+
+A write error in a unit before that of a read error of the same job has no
+fixed outcome, and the model refuses it. A job cut short by abort or reset is
+handled as in the engine (``fate``, ``partial`` and ``maybe``), and all its
+writes are optional.
+
+Jobs are ordered in host memory only by ``FENCE``. Until the scenario has
+waited for its ring, a job stays in flight, and the model refuses a later job
+that reads its table from an earlier job's writes, reads or writes what an
+earlier job writes without ``FENCE``, or writes what an earlier job reads. A
+job's output may overlap the inputs of its own unit only.
+
+Checks of the RNS model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/test_rns_model.py`` runs alone, under pytest, or from
+``test_model.py``, so ``make model-test`` runs it. Its expected values do not
+come from the model's datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Against
+   * - reduction of any 68-bit sum
+     - the specification's steps on scalar Python integers, and
+       V * 2^-32 mod p for every B below p
+   * - R5, KSIP with words 2^32 - 1 at p = 3 and on large moduli
+     - the same scalar steps (0xFFFFFF42 for one product at p = 3)
+   * - BCONV at S = 1, 4, 8 and 32
+     - CRT on Python integers: every out_j is X mod p_j for one exact lift
+       X = x + e Q with 0 <= e < S
+   * - KSIP and LINCOMB
+     - sums of products times 2^-32 mod p, and a u + b v mod p with plain
+       u and v
+   * - descriptor and table rules, completion layout, bus errors, FENCE,
+       ordering refusals, abort, registers
+     - the specification's lists, rule by rule
+   * - hybrid key switch
+     - decryption (below)
+
+The key switch is CKKS-style at N = 64, with four 29-bit to 30-bit primes in
+Q, two 31-bit special primes in P and dnum = 2 digits of two primes. A
+message of 41-bit coefficients is encrypted under s with c1 uniform, and the
+key-switching key to s' is b_j = -a_j s' + e_j + P g_j s mod PQ. ModUp of
+each digit of c1 runs as a BCONV job, the inner product as one KSIP job on
+the transformed digits and keys (keys in Montgomery form, transforms from the
+engine's model), and ModDown of each product as a BCONV job from P to Q
+followed by a LINCOMB job with u = P^-1 and v = -P^-1. The switched
+ciphertext decrypts under s' to the message with an error below 2^16 (27 at
+the test's seed).
+
+RNS tests
+~~~~~~~~~
+
+Every test runs at ``MACS`` = 16 unless the table says otherwise. Data words
+are random residues of their modulus unless stated, and reserved table words
+are random.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Purpose
+   * - ``rns_smoke``, ``rns_bconv_smoke``, ``rns_ksip_smoke``
+     - one job of each operation at N = 64
+   * - ``rns_lincomb_one_operand``
+     - LINCOMB with one operand, its unused polynomial stride misaligned
+   * - ``rns_macs8``, ``rns_macs32``
+     - one job of each operation on the MACS = 8 and 32 builds
+   * - ``rns_modulus_max``
+     - the largest primes below 2^31 with data words 0, p - 1 and
+       2^32 - 1 in every operation
+   * - ``rns_bconv_s32_t64``
+     - S = 32 to T = 64 (a 304-row table) and back, N = 64 and 128
+   * - ``rns_bconv_s1``
+     - S = 1, bound by its writes, to T = 16 and T = 1
+   * - ``rns_n65536``
+     - N = 65,536 with BCONV S = 2, T = 1 and one-operand LINCOMB
+   * - ``rns_e64``
+     - LINCOMB and KSIP over 64 limbs
+   * - ``rns_r1_three_tables``
+     - R1: seven BCONV jobs, N = 1,024, S = 4, T = 8, three tables in
+       rotation
+   * - ``rns_r2_ksip_strides``
+     - R2: KSIP with D = 1, 3 and 16, strides above N words and different
+       in every group, and key polynomials between the digits' limbs
+   * - ``rns_r3_bconv_s1``, ``rns_r3_bconv_s4``, ``rns_r3_bconv_s32``
+     - R3: two BCONV jobs each at read latencies of 10 to 60 cycles
+   * - ``rns_r4_abort_bconv``, ``rns_r4_abort_ksip``,
+       ``rns_r4_abort_lincomb``
+     - R4: abort, then a read error, each with 16 read bursts held, and
+       another ring's job behind it that must complete correctly
+   * - ``rns_r5_full_range_keys``
+     - R5: KSIP with key words in all of 32 bits, p = 3 to 2^31 - 1
+   * - ``rns_fence``
+     - fenced jobs read what the job before them wrote, on one ring and
+       across two
+   * - ``rns_desc_error``
+     - every descriptor rule, with good jobs between
+   * - ``rns_table_error``
+     - every table rule, and reserved words out of range that are ignored
+   * - ``rns_bus_error``
+     - SLVERR and DECERR on table, data, key and write traffic
+   * - ``rns_abort_queued``
+     - abort of fetched jobs waiting behind another ring's job, and of jobs
+       just queued
+   * - ``rns_reset_mid_job``
+     - reset with bursts in flight, an access in the first cycle after it,
+       then new jobs
+   * - ``rns_random_rings``
+     - sixteen random jobs on four rings
+   * - ``rns_registers``
+     - registers that read zero, ``CONTEXT`` and ``RELEASE`` writes, a ring
+       enabled without a context, the interrupt
+   * - ``rns_ignored_fields``
+     - reserved bits, unused group fields, and limbs whose addresses wrap
+       past 2^64
+   * - ``rns_fig_bconv``, ``rns_fig_ksip``, ``rns_fig_lincomb``,
+       ``rns_fig_bconv_stream``, ``rns_fig_ksip_lat200``,
+       ``rns_fig_lincomb_lat200``
+     - the figure workloads (above)
+
+What the RNS model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has no cycles, so it gives no cycle counts, utilization or
+occupancy, and it cannot tell whether a queued job had started when its ring
+was aborted. Such a job's writes are optional, so a block that reads or
+writes for a job that had not started passes as long as it writes the
+model's data. The ``RREADY`` rules, burst sizes and outstanding limits are
+checks of the testbench, not of the model.
