@@ -1,5 +1,12 @@
 // Protocol checks of the AXI4 manager port
-module tb_axi_sva (
+module tb_axi_sva #(
+    // A manager that gives every burst in flight its own ID, as the NTT
+    // engine does; with one shared ID the ID and response checks are left to
+    // the block's own checker
+    parameter bit UNIQUE_IDS = 1'b1,
+    // RREADY high in every cycle outside reset
+    parameter bit RREADY_ALWAYS = 1'b1
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         in_reset,
@@ -258,7 +265,7 @@ module tb_axi_sva (
   else fail("unknown AR payload");
 
   ready_held :
-  assert property (@(posedge clk) !in_reset |-> m_axi_rready && m_axi_bready)
+  assert property (@(posedge clk) !in_reset |-> (m_axi_rready || !RREADY_ALWAYS) && m_axi_bready)
   else
     fail($sformatf(
          "outside reset: RREADY %b BREADY %b", $sampled(m_axi_rready), $sampled(m_axi_bready)));
@@ -401,21 +408,23 @@ module tb_axi_sva (
   else fail("more write bursts in flight than the checker tracks");
 
   // IDs: one per burst in flight, so at most 16 bursts
-  ar_id_unique :
-  assert property (@(posedge clk) !in_reset && ar_fire |-> !ar_id_taken)
-  else fail($sformatf("AR reuses ID %0d while it is in flight", $sampled(m_axi_arid)));
+  if (UNIQUE_IDS) begin : g_unique_ids
+    ar_id_unique :
+    assert property (@(posedge clk) !in_reset && ar_fire |-> !ar_id_taken)
+    else fail($sformatf("AR reuses ID %0d while it is in flight", $sampled(m_axi_arid)));
 
-  aw_id_unique :
-  assert property (@(posedge clk) !in_reset && aw_fire |-> !aw_id_taken)
-  else fail($sformatf("AW reuses ID %0d while it is in flight", $sampled(m_axi_awid)));
+    aw_id_unique :
+    assert property (@(posedge clk) !in_reset && aw_fire |-> !aw_id_taken)
+    else fail($sformatf("AW reuses ID %0d while it is in flight", $sampled(m_axi_awid)));
 
-  // Responses only for bursts in flight (checks the memory model)
-  r_known :
-  assert property (@(posedge clk) !in_reset && m_axi_rvalid |-> read_busy_q[m_axi_rid])
-  else fail($sformatf("read data for ID %0d with no read in flight", $sampled(m_axi_rid)));
+    // Responses only for bursts in flight (checks the memory model)
+    r_known :
+    assert property (@(posedge clk) !in_reset && m_axi_rvalid |-> read_busy_q[m_axi_rid])
+    else fail($sformatf("read data for ID %0d with no read in flight", $sampled(m_axi_rid)));
 
-  b_known :
-  assert property (@(posedge clk) !in_reset && m_axi_bvalid |-> write_busy_q[m_axi_bid])
-  else fail($sformatf("write response for ID %0d with no write in flight", $sampled(m_axi_bid)));
+    b_known :
+    assert property (@(posedge clk) !in_reset && m_axi_bvalid |-> write_busy_q[m_axi_bid])
+    else fail($sformatf("write response for ID %0d with no write in flight", $sampled(m_axi_bid)));
+  end
 
 endmodule

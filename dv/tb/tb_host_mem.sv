@@ -106,6 +106,11 @@ module tb_host_mem (
   int unsigned stall_pct;
   int unsigned stall_left[3];
 
+  // Read latency of the test's own, in place of the profile's
+  bit read_latency_set = 1'b0;
+  int unsigned read_latency_min;
+  int unsigned read_latency_max;
+
   // Gather rounds: bursts up to released_serial may be answered
   int unsigned released_serial;
   int unsigned gather_idle;
@@ -355,6 +360,43 @@ module tb_host_mem (
     return random.range(latency_min, latency_max);
   endfunction
 
+  function automatic void set_read_latency(input int unsigned low, input int unsigned high);
+    read_latency_set = 1'b1;
+    read_latency_min = low;
+    read_latency_max = high;
+  endfunction
+
+  // A burst due at cycle d shows its first beat in cycle d + 1, so a test's
+  // latency counts from AR to that beat
+  function automatic int unsigned read_due_latency();
+    int unsigned cycles;
+    if (!read_latency_set) begin
+      return latency();
+    end
+    cycles = random.range(read_latency_min, read_latency_max);
+    return cycles == 0 ? 0 : cycles - 1;
+  endfunction
+
+  // AXI keeps the responses of one ID in request order, so only the oldest
+  // burst of each ID may answer
+  function automatic bit oldest_read_of_id(input int unsigned index);
+    for (int i = 0; i < int'(index); i++) begin
+      if (reads[i].id == reads[index].id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit oldest_response_of_id(input int unsigned index);
+    for (int i = 0; i < int'(index); i++) begin
+      if (responses[i].id == responses[index].id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit ready_now(input int channel, input int unsigned chance);
     if (stall_left[channel] != 0) begin
       stall_left[channel]--;
@@ -404,7 +446,8 @@ module tb_host_mem (
     logic [63:0] address;
     logic [1:0] resp;
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= local_cycle && released(reads[i].serial) && !reads[i].pinned) begin
+      if (reads[i].due <= local_cycle && released(reads[i].serial) && !reads[i].pinned &&
+          oldest_read_of_id(i)) begin
         ready.push_back(i);
       end
     end
@@ -431,7 +474,7 @@ module tb_host_mem (
     for (int i = 0; i < responses.size(); i++) begin
       if (responses[i].due <= local_cycle && released(
               responses[i].serial
-          ) && !responses[i].pinned) begin
+          ) && !responses[i].pinned && oldest_response_of_id(i)) begin
         ready.push_back(i);
       end
     end
@@ -899,7 +942,7 @@ module tb_host_mem (
         ar_presented_at_abort = 1'b0;
         gather_idle = 0;
         reads.push_back('{serial: next_serial, id: m_axi_arid, address: m_axi_araddr,
-                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(latency()),
+                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(read_due_latency()),
                         pinned: 1'b0});
         next_serial++;
       end
