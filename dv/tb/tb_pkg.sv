@@ -22,9 +22,11 @@ package tb_pkg;
   int unsigned error_beats = 0;
   bit verbose = 1'b0;
   bit keep_going = 1'b0;
+  int unsigned aborts_written = 0;
 
   // Completion queues as the register script configured them
   logic [63:0] ring_cq_base[RINGS];
+  logic [63:0] ring_sq_base[RINGS];
   logic [3:0] ring_size[RINGS];
   bit ring_enabled[RINGS];
 

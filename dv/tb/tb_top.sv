@@ -1,4 +1,5 @@
-// Top-level testbench of apy_top, driven by the reference model's vectors
+// Top-level testbench of apy_top, or of apy_rns_top when APY_RNS_MACS is defined,
+// driven by the reference model's vectors
 `ifndef APY_CORES
 `define APY_CORES 1
 `endif
@@ -11,11 +12,24 @@ module tb_top;
 
   localparam int unsigned CORES = `APY_CORES;
   localparam int unsigned LANES = `APY_LANES;
+
+  // The RNS block uses one ID on each channel and holds RREADY low while it
+  // writes back into its tile buffer; its own checker covers both
+`ifdef APY_RNS_MACS
+  localparam int unsigned MACS = `APY_RNS_MACS;
+  localparam bit MANAGER_UNIQUE_IDS = 1'b0;
+  localparam bit MANAGER_RREADY_ALWAYS = 1'b0;
+`else
+  localparam bit MANAGER_UNIQUE_IDS = 1'b1;
+  localparam bit MANAGER_RREADY_ALWAYS = 1'b1;
+`endif
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned DRAIN_CYCLES = 200;
   localparam int unsigned STOP_DELAY = 20;
   localparam logic [11:0] RING_BASE = 12'h100;
   localparam logic [11:0] RING_STRIDE = 12'h040;
+  localparam logic [11:0] RING_SQ_BASE_LO = 12'h00;
+  localparam logic [11:0] RING_SQ_BASE_HI = 12'h04;
   localparam logic [11:0] RING_CQ_BASE_LO = 12'h08;
   localparam logic [11:0] RING_CQ_BASE_HI = 12'h0c;
   localparam logic [11:0] RING_SIZE = 12'h10;
@@ -137,10 +151,16 @@ module tb_top;
   end
 
   // Block
+`ifdef APY_RNS_MACS
+  apy_rns_top #(
+      .MACS(MACS)
+  ) u_dut (
+`else
   apy_top #(
       .CORES(CORES),
       .LANES(LANES)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awaddr (s_axil_awaddr),
@@ -268,7 +288,10 @@ module tb_top;
   );
 
   // Protocol checkers
-  tb_axi_sva u_axi_sva (
+  tb_axi_sva #(
+      .UNIQUE_IDS   (MANAGER_UNIQUE_IDS),
+      .RREADY_ALWAYS(MANAGER_RREADY_ALWAYS)
+  ) u_axi_sva (
       .clk          (clk),
       .rst_n        (rst_n),
       .in_reset     (in_reset),
@@ -391,6 +414,12 @@ module tb_top;
     longint unsigned meta_lanes;
     bit seen_cores;
     bit seen_lanes;
+    longint unsigned meta_macs;
+    bit seen_macs;
+    longint unsigned latency_min;
+    longint unsigned latency_max;
+    bit seen_latency_min;
+    bit seen_latency_max;
 
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -400,6 +429,9 @@ module tb_top;
     number = 0;
     seen_cores = 1'b0;
     seen_lanes = 1'b0;
+    seen_macs = 1'b0;
+    seen_latency_min = 1'b0;
+    seen_latency_max = 1'b0;
     max_cycles = 0;
     while (read_line(
         file, line
@@ -425,6 +457,20 @@ module tb_top;
         end
         "max_cycles": max_cycles = value;
         "seed": ;
+`ifdef APY_RNS_MACS
+        "macs": begin
+          meta_macs = value;
+          seen_macs = 1'b1;
+        end
+        "read_latency_min": begin
+          latency_min = value;
+          seen_latency_min = 1'b1;
+        end
+        "read_latency_max": begin
+          latency_max = value;
+          seen_latency_max = 1'b1;
+        end
+`endif
         default: begin
           fail($sformatf("meta.txt line %0d has unknown key %s", number, words[0]));
           $fclose(file);
@@ -433,6 +479,25 @@ module tb_top;
       endcase
     end
     $fclose(file);
+`ifdef APY_RNS_MACS
+    if (!seen_macs || seen_cores || seen_lanes || max_cycles == 0) begin
+      fail("meta.txt of the RNS block needs macs and max_cycles, and no cores or lanes");
+      return 1'b0;
+    end
+    if (meta_macs != 64'(MACS)) begin
+      fail($sformatf("vectors are for macs %0d, the build has macs %0d", meta_macs, MACS));
+      return 1'b0;
+    end
+    if (seen_latency_min != seen_latency_max || latency_max < latency_min) begin
+      fail("meta.txt needs both read_latency_min and read_latency_max, in order");
+      return 1'b0;
+    end
+    if (seen_latency_min) begin
+      u_mem.set_read_latency(int'(latency_min), int'(latency_max));
+      note($sformatf("host memory: read latency %0d to %0d cycles", latency_min, latency_max));
+    end
+    return 1'b1;
+`endif
     if (!seen_cores || !seen_lanes || max_cycles == 0) begin
       fail("meta.txt lacks cores, lanes or max_cycles");
       return 1'b0;
@@ -454,6 +519,13 @@ module tb_top;
   // copy follows the enable rules but cannot see IDLE, which is enough here.
   logic [7:0] ring_context[RINGS];
 
+  // The RNS block has no contexts, so its rings enable without one
+`ifdef APY_RNS_MACS
+  localparam bit RING_NEEDS_CONTEXT = 1'b0;
+`else
+  localparam bit RING_NEEDS_CONTEXT = 1'b1;
+`endif
+
   // Testbench register state
   bit pair_armed;
   logic [11:0] pair_address;
@@ -472,7 +544,7 @@ module tb_top;
     if (offset == RING_CONTROL) begin
       if (!data[0]) begin
         ring_enabled[ring] = 1'b0;
-      end else if (ring_size[ring] inside {[1 : 12]} && ring_context[ring] != 0) begin
+      end else if (ring_size[ring] inside {[1 : 12]} && (ring_context[ring] != 0 || RING_NEEDS_CONTEXT == 0)) begin
         ring_enabled[ring] = 1'b1;
       end
       return;
@@ -481,6 +553,8 @@ module tb_top;
       return;
     end
     case (offset)
+      RING_SQ_BASE_LO: ring_sq_base[ring][31:0] = {data[31:6], 6'd0};
+      RING_SQ_BASE_HI: ring_sq_base[ring][63:32] = data;
       RING_CQ_BASE_LO: ring_cq_base[ring][31:0] = {data[31:5], 5'd0};
       RING_CQ_BASE_HI: ring_cq_base[ring][63:32] = data;
       RING_SIZE: ring_size[ring] = data[3:0];
@@ -498,6 +572,7 @@ module tb_top;
     foreach (ring_enabled[ring]) begin
       ring_enabled[ring] = 1'b0;
       ring_cq_base[ring] = '0;
+      ring_sq_base[ring] = '0;
       ring_size[ring] = '0;
       ring_context[ring] = '0;
     end
@@ -591,6 +666,7 @@ module tb_top;
     end
     if (is_ring_control(address) && (data & CONTROL_ABORT) != 0) begin
       u_mem.note_abort();
+      aborts_written++;
     end
     if (u_mem.frozen || (is_ring_control(address) && (data & CONTROL_ABORT) != 0)) begin
       note(
@@ -770,6 +846,7 @@ module tb_top;
     foreach (ring_enabled[ring]) begin
       ring_enabled[ring] = 1'b0;
       ring_cq_base[ring] = '0;
+      ring_sq_base[ring] = '0;
       ring_size[ring] = '0;
       ring_context[ring] = '0;
     end
@@ -798,7 +875,11 @@ module tb_top;
           break;
         end
       end
+`ifdef APY_RNS_MACS
+      note($sformatf("test %s, macs %0d, seed %0d", test_name, MACS, seed));
+`else
       note($sformatf("test %s, cores %0d, lanes %0d, seed %0d", test_name, CORES, LANES, seed));
+`endif
       if (read_meta({folder, "/meta.txt"}) && u_mem.load(folder) && u_check.load(folder)) begin
         repeat (u_axil.random.range(2, 8)) @(posedge clk);
         rst_n <= 1'b1;
