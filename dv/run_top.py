@@ -100,6 +100,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-timeout", type=int, default=3600)
+    parser.add_argument("--block", choices=("ntt", "rns"), default="ntt",
+                        help="the NTT engine (builds by cores and lanes) or the RNS pipeline (by MACS)")
     parser.add_argument("--rtl", default="rtl/apy.f")
     parser.add_argument("--extra", default="")
     parser.add_argument("--verilator-max-cores", type=int, default=8,
@@ -135,13 +137,31 @@ def main():
                 known.add(line)
 
     simulators = args.simulators.split(",")
-    files = ["-f", args.rtl, "-f", args.bind, "-f", args.tb]
-    coverage = ["--coverage-line", "--coverage-user", "-f", args.cover] if args.coverage else []
+    files = ["-f", args.rtl, *(["-f", args.bind] if args.bind else []), "-f", args.tb]
+    coverage = ["--coverage-line", "--coverage-user", *(["-f", args.cover] if args.cover else [])] \
+        if args.coverage else []
     make_flags = ["-MAKEFLAGS", args.verilator_make_flags] if args.verilator_make_flags else []
+    # A build is (cores, lanes) of the engine or (MACS,) of the RNS pipeline
+    def build_key(meta):
+        if args.block == "rns":
+            return (int(meta["macs"]),)
+        return int(meta["cores"]), int(meta["lanes"])
+
+    def build_defines(key):
+        if args.block == "rns":
+            return [f"+define+APY_RNS_MACS={key[0]}"]
+        return [f"+define+APY_CORES={key[0]}", f"+define+APY_LANES={key[1]}"]
+
+    def build_label(key):
+        return f"macs{key[0]}" if args.block == "rns" else f"c{key[0]}_l{key[1]}"
+
+    def build_small(key):
+        return args.block == "rns" or key[0] <= args.verilator_max_cores
+
     configs = {}
     for name in names:
         meta = read_meta(vectors / name)
-        configs.setdefault((int(meta["cores"]), int(meta["lanes"])), []).append((name, meta))
+        configs.setdefault(build_key(meta), []).append((name, meta))
     compare = args.compare and "sim" in simulators and "verilator" in simulators
 
     # Largest builds first, because they take longest. Two builds compile at
@@ -150,7 +170,7 @@ def main():
     slots = Slots(max(1, args.jobs))
     build_slots = Slots(2)
     build_threads = max(1, args.jobs // 2)
-    built = [key for key in sorted(configs, reverse=True) if key[0] <= args.verilator_max_cores] \
+    built = [key for key in sorted(configs, reverse=True) if build_small(key)] \
         if "verilator" in simulators else []
     lock = threading.Lock()
     results = []
@@ -184,12 +204,12 @@ def main():
             slots.give()
         report(name, sim, verdict(name, code, log), log)
 
-    def verilate(pool, cores, lanes):
-        obj = build / f"verilator_c{cores}_l{lanes}"
-        log = build / f"verilator_c{cores}_l{lanes}.log"
+    def verilate(pool, key):
+        obj = build / f"verilator_{build_label(key)}"
+        log = build / f"verilator_{build_label(key)}.log"
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-O2", "-j", str(build_threads), *make_flags, "--top-module", "tb_top", "-Mdir", str(obj),
-               f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files, *coverage]
+               *build_defines(key), *files, *coverage]
         build_slots.take()
         start = time.monotonic()
         try:
@@ -198,13 +218,13 @@ def main():
             build_slots.give()
         seconds = time.monotonic() - start
         if code != 0:
-            for name, _ in configs[(cores, lanes)]:
+            for name, _ in configs[key]:
                 report(name, "verilator", False, log, " (build failed)")
             return []
         with lock:
-            print(f"BUILD verilator cores={cores} lanes={lanes} done in {seconds:.0f} s", flush=True)
+            print(f"BUILD verilator {build_label(key)} done in {seconds:.0f} s", flush=True)
         runs = []
-        for name, meta in configs[(cores, lanes)]:
+        for name, meta in configs[key]:
             seed = meta.get("seed", "1")
             cmd = [str(obj / "Vtb_top"), f"+verilator+seed+{seed}", *plus_args(name, seed, "verilator")]
             if args.coverage:
@@ -214,12 +234,12 @@ def main():
 
     workers = len(built) + sum(len(tests) for tests in configs.values()) * len(simulators)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
-        pending = [pool.submit(verilate, pool, cores, lanes) for cores, lanes in built]
-        for (cores, lanes), tests in configs.items():
+        pending = [pool.submit(verilate, pool, key) for key in built]
+        for key, tests in configs.items():
             for name, meta in tests:
                 seed = meta.get("seed", "1")
                 if "sim" in simulators:
-                    fill = {"files": [f"+define+APY_CORES={cores}", f"+define+APY_LANES={lanes}", *files],
+                    fill = {"files": [*build_defines(key), *files],
                             "top": ["tb_top"], "seed": [seed],
                             "plus": [*args.extra.split(), *plus_args(name, seed, "sim")]}
                     pending.append(pool.submit(simulate, name, "sim", expand(args.sim, fill),
