@@ -99,7 +99,8 @@ cores, so the fields that describe them hold nothing.
      - 0
      - reads zero
 
-Setting ``ENABLE`` needs only ``SIZE`` within 1 to 12. Every other register,
+Setting ``ENABLE`` needs ``SIZE`` within 1 to 12 and the ring disabled and
+``IDLE``, but no context. Every other register,
 field, rule of access, ``IRQ_STATUS`` bit and ring register is as in the
 engine.
 
@@ -189,7 +190,7 @@ Descriptor
 
 Limb m of polynomial j of a group starts at ``base + j * polynomial stride +
 m * limb stride`` and holds N 32-bit words, coefficient c at byte offset 4c.
-Address arithmetic is modulo 2^64. ``TERMS`` and ``LIMBS`` mean:
+Strides are unsigned, and address arithmetic is modulo 2^64. ``TERMS`` and ``LIMBS`` mean:
 
 .. list-table::
    :header-rows: 1
