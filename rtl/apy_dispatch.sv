@@ -68,6 +68,8 @@ module apy_dispatch
   // Ring engine
   logic         [               RINGS-1:0] ring_aborting;
   logic                                    ring_buf_push_valid;
+  logic         [              LINE_W-1:0] ring_buf_push_desc;
+  logic         [              RING_W-1:0] ring_buf_push_ring;
   fetched_job_t                            ring_buf_push_job;
   logic                                    cq_ring_valid;
   logic                                    ring_cq_pop;
@@ -92,13 +94,50 @@ module apy_dispatch
       .dma_disp_rsp_valid     (dma_disp_rsp_valid),
       .dma_disp_rsp           (dma_disp_rsp),
       .ring_buf_push_valid    (ring_buf_push_valid),
-      .ring_buf_push_job      (ring_buf_push_job),
+      .ring_buf_push_desc     (ring_buf_push_desc),
+      .ring_buf_push_ring     (ring_buf_push_ring),
       .buf_ring_count         (desc_count),
       .cq_ring_valid          (cq_ring_valid),
       .ring_cq_pop            (ring_cq_pop),
       .cq_ring_entry          (cq_ring_entry),
       .ring_aborting          (ring_aborting)
   );
+
+  // Descriptor checks
+  // Reserved descriptor fields are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  desc_log2n_ok;
+  logic  desc_layers_ok;
+  logic  desc_q_ok;
+  logic  desc_length_ok;
+  logic  desc_align_ok;
+
+  assign desc = ring_buf_push_desc;
+  assign desc_log2n_ok = (desc.log2n >= 4'(MIN_LOG2N)) && (desc.log2n <= 4'(MAX_LOG2N));
+  assign desc_layers_ok = (desc.layers == desc.log2n) || (desc.layers == desc.log2n - 1'b1);
+  assign desc_q_ok = desc.q[0] && (desc.q >= 32'd3) && !desc.q[31];
+  assign desc_length_ok = (desc.prog_len != '0) && (desc.prog_len <= 9'(PROG_MAX));
+  assign desc_align_ok = (desc.prog_addr[4:0] == '0) && (desc.seed_addr[4:0] == '0);
+
+  always_comb begin
+    ring_buf_push_job = '0;
+    ring_buf_push_job.desc_error = !(desc_log2n_ok && desc_layers_ok && desc_q_ok &&
+                                     desc_length_ok && desc_align_ok);
+    ring_buf_push_job.job.job_tag = desc.job_tag;
+    ring_buf_push_job.job.log2n = desc.log2n;
+    ring_buf_push_job.job.layers = desc.layers;
+    ring_buf_push_job.job.prog_len = desc.prog_len;
+    ring_buf_push_job.job.prog_addr = desc.prog_addr;
+    ring_buf_push_job.job.q = desc.q;
+    ring_buf_push_job.job.qinv = desc.qinv;
+    ring_buf_push_job.job.scale = desc.scale;
+    ring_buf_push_job.job.seed_addr = desc.seed_addr;
+    ring_buf_push_job.job.buf_addr = {desc.buf2_addr, desc.buf1_addr, desc.buf0_addr};
+    ring_buf_push_job.job.ctx = regs_disp_ring_cfg[ring_buf_push_ring].ctx;
+    ring_buf_push_job.job.ring = ring_buf_push_ring;
+  end
 
   // Descriptor buffer. Every push has an entry reserved by its read, so the
   // ready is read only by the bound checker.

@@ -2,7 +2,8 @@
 // drives the DMA control port with up to four descriptor reads and four
 // completion writes in flight, each under a tag that its responses carry back
 // in command order. A ring is fetched from only while every job it has fetched
-// or is fetching still has a free completion entry reserved.
+// or is fetching still has a free completion entry reserved. Descriptors are
+// handed over raw with their ring, and the consumer decodes and checks them.
 module apy_dispatch_ring
   import apy_pkg::*;
   import apy_host_pkg::*;
@@ -27,7 +28,8 @@ module apy_dispatch_ring
     input  ctl_rsp_t                                dma_disp_rsp,
     // descriptor buffer
     output logic                                    ring_buf_push_valid,
-    output fetched_job_t                            ring_buf_push_job,
+    output logic         [              LINE_W-1:0] ring_buf_push_desc,
+    output logic         [              RING_W-1:0] ring_buf_push_ring,
     input  logic         [$clog2(DESC_DEPTH+1)-1:0] buf_ring_count,
     // completion queue
     input  logic                                    cq_ring_valid,
@@ -298,6 +300,8 @@ module apy_dispatch_ring
   logic                   push_error_q;
   logic [     RING_W-1:0] push_ring_q;
   logic [     RING_W-1:0] rsp_write_ring;
+  logic                   push_drop;
+  logic                   push_slot;
 
   assign rsp_write = dma_disp_rsp_valid && dma_disp_rsp.tag[CTL_TAG_W-1];
   assign rsp_read = dma_disp_rsp_valid && !dma_disp_rsp.tag[CTL_TAG_W-1];
@@ -334,51 +338,13 @@ module apy_dispatch_ring
     end
   end
 
-  // Descriptor checks
-  // Reserved descriptor fields are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t        desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         desc_log2n_ok;
-  logic         desc_layers_ok;
-  logic         desc_q_ok;
-  logic         desc_length_ok;
-  logic         desc_align_ok;
-  fetched_job_t fetched;
-  logic         push_drop;
-  logic         push_slot;
-
-  assign desc = {desc_high_q, desc_low_q};
-  assign desc_log2n_ok = (desc.log2n >= 4'(MIN_LOG2N)) && (desc.log2n <= 4'(MAX_LOG2N));
-  assign desc_layers_ok = (desc.layers == desc.log2n) || (desc.layers == desc.log2n - 1'b1);
-  assign desc_q_ok = desc.q[0] && (desc.q >= 32'd3) && !desc.q[31];
-  assign desc_length_ok = (desc.prog_len != '0) && (desc.prog_len <= 9'(PROG_MAX));
-  assign desc_align_ok = (desc.prog_addr[4:0] == '0) && (desc.seed_addr[4:0] == '0);
-
-  always_comb begin
-    fetched = '0;
-    fetched.desc_error = !(desc_log2n_ok && desc_layers_ok && desc_q_ok && desc_length_ok &&
-                           desc_align_ok);
-    fetched.job.job_tag = desc.job_tag;
-    fetched.job.log2n = desc.log2n;
-    fetched.job.layers = desc.layers;
-    fetched.job.prog_len = desc.prog_len;
-    fetched.job.prog_addr = desc.prog_addr;
-    fetched.job.q = desc.q;
-    fetched.job.qinv = desc.qinv;
-    fetched.job.scale = desc.scale;
-    fetched.job.seed_addr = desc.seed_addr;
-    fetched.job.buf_addr = {desc.buf2_addr, desc.buf1_addr, desc.buf0_addr};
-    fetched.job.ctx = regs_disp_ring_cfg[push_ring_q].ctx;
-    fetched.job.ring = push_ring_q;
-  end
-
   // A read that failed, or whose ring is aborting or stopped, does not count
   // as fetched. Its buffer entry was reserved, so the push never waits.
   assign push_drop = push_error_q || aborting_q[push_ring_q] || error_q[push_ring_q];
   assign push_slot = push_valid_q && !push_drop;
   assign ring_buf_push_valid = push_slot;
-  assign ring_buf_push_job = fetched;
+  assign ring_buf_push_desc = {desc_high_q, desc_low_q};
+  assign ring_buf_push_ring = push_ring_q;
 
   // Ring events
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_event
