@@ -40,6 +40,7 @@ include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
 .PHONY: all lint test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
+.PHONY: rns-vectors rns-top rns-top-random rns-perf rns-test
 
 all: lint test elab
 
@@ -77,7 +78,7 @@ elab:
 	  $(call elab_run,apy_rns_top,rtl/rns.f,-G MACS=$$macs) || exit 1; \
 	done
 
-test: model-test unit top top-random perf
+test: model-test unit top top-random perf rns-test
 
 model-test: venv
 	$(PY) dv/model/test_model.py
@@ -145,6 +146,38 @@ mutants-draw:
 mutants: vectors
 	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(VECTORS) \
 	  --sim "$(SIM_TEMPLATE)" --sim-lint "$(SIM_LINT_TEMPLATE)" --jobs $(JOBS)
+
+# RNS pipeline: its vectors, top-level tests in both simulators, runs from a
+# random initial state and the figures
+RNS_VECTORS     := $(BUILD)/rns_vectors
+RNS_TESTS       ?= all
+RNS_BIND        ?= dv/rns_tb/bind.f
+RNS_COVER       ?=
+RNS_RANDOM_INIT_TESTS ?= rns_smoke,rns_bconv_smoke,rns_ksip_smoke,rns_reset_mid_job
+
+RNS_RUN = $(PY) dv/run_top.py --block rns --vectors $(RNS_VECTORS) --rtl rtl/rns.f \
+  --bind "$(RNS_BIND)" --tb dv/rns_tb/tb.f --sim "$(SIM_TEMPLATE)" --jobs $(JOBS)
+
+$(RNS_VECTORS)/.done: $(VECTOR_SOURCES) $(VENV)/.done
+	rm -rf $(RNS_VECTORS)
+	$(PY) dv/model/gen_vectors.py --block rns --out $(RNS_VECTORS) --test all
+	touch $@
+
+rns-vectors: $(RNS_VECTORS)/.done
+
+rns-top: rns-vectors
+	$(RNS_RUN) --build $(BUILD)/rns_top --simulators $(SIMULATORS) --tests $(RNS_TESTS) \
+	  --coverage --cover "$(RNS_COVER)" --compare --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)"
+
+rns-top-random: rns-vectors
+	$(RNS_RUN) --build $(BUILD)/rns_top_random --simulators sim --tests $(RNS_RANDOM_INIT_TESTS) \
+	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_rns_top)"
+
+# The figures read the simulator's logs of rns-top
+rns-perf: rns-top
+	$(PY) dv/rns_perf_report.py --build $(BUILD)/rns_top --out $(BUILD)/rns_top/results.txt
+
+rns-test: rns-top rns-top-random rns-perf
 
 clean:
 	rm -rf $(BUILD)

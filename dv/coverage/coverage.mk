@@ -1,5 +1,5 @@
 # Line, branch and cover-point coverage of the Verilator runs of make test:
-# the unit tests and every top-level test.
+# the unit tests and every top-level test of the engine and the RNS pipeline.
 # Included by the project Makefile. Run make test first; missing data fails.
 
 COVERAGE_TARGET ?= 90
@@ -9,4 +9,5 @@ COVERAGE_TARGET ?= 90
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	$(PY) dv/coverage/report.py $(BUILD)/unit/*.coverage.dat $(BUILD)/top/*.coverage.dat \
+	  $(BUILD)/rns_top/*.coverage.dat \
 	  --target $(COVERAGE_TARGET) --out $(BUILD)/coverage/report.txt --missed $(BUILD)/coverage/missed.txt

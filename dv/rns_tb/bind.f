@@ -1,0 +1,1 @@
+dv/bind/apy_rns_stores_sva.sv
