@@ -184,3 +184,70 @@ in the existing RTL.
      - Every write response increments ``CQ_TAIL``, then sets the completion
        bit or ``ERROR`` and the error bit.
      - ``ctl_bus_error``, ``ring_bus_error``, ``ctl_release``
+
+RNS pipeline
+------------
+
+The plan of the RNS pipeline was reviewed in the same way, by a reviewer who
+had only the requirements and the plan (with the engine's ring, error and
+abort rules it refers to). The tests named here are top-level tests of the
+RNS testbench, with outputs checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BCONV jobs J0, J1 and J2 with tables A, B and C (N = 1,024, S = 4,
+       T = 8). The tile ring holds all 16 units of J0, so J2's table is read
+       into J0's slot while the lanes still have J0 work queued, and J0's
+       last outputs use C's constants. A rotation of two tables hides it.
+     - high
+     - A table slot is freed only when its job's last block operation has
+       left the lanes, and a table read waits for a free slot.
+     - ``rns_r1_three_tables``, and ``rns_fig_bconv_stream`` (16 jobs, three
+       tables), every output checked
+   * - A 64-byte descriptor cannot locate KSIP's D digits, 2D key components
+       and two outputs, eleven regions at D = 3.
+     - high
+     - Three operand groups of base, limb stride and polynomial stride, with
+       digit j as polynomial j of group 0, key component c of digit j as
+       polynomial 2j + c of group 1, and out0 and out1 as polynomials 0 and 1
+       of group 2.
+     - ``rns_r2_ksip_strides`` (D = 1, 3 and 16, strides above N words and
+       unequal per group)
+   * - BCONV, S = 4, MACS = 16: the reads of unit u + 16 land during unit
+       u + 1's first-pass write-back. The lanes cannot wait, so landing first
+       loses rows, or a buffer stalls the second pass to about 79%
+       utilization.
+     - high
+     - The write-back has priority on the tile buffer's write port, and the
+       DMA holds RREADY low in those cycles only, at most 4S a unit.
+     - ``rns_r3_bconv_s1``, ``rns_r3_bconv_s4`` and ``rns_r3_bconv_s32``
+       under read latencies of 10 to 60 cycles, outputs checked; the
+       testbench's RREADY budget in every test; ``rns_fig_bconv`` for the
+       utilization
+   * - LINCOMB, N = 4,096, E = 8, sixteen bursts in flight: an abort drains
+       and discards the reads, so their tiles are never marked landed, the
+       queued block operations wait forever and the next ring's job hangs
+       behind them. A read error does the same.
+     - medium
+     - Drained beats still mark their blocks landed, the stopped job's queued
+       operations retire without writing, its output blocks are dropped
+       without a write burst, and it ends once its last operation has
+       retired and its issued writes are answered.
+     - ``rns_r4_abort_bconv``, ``rns_r4_abort_ksip`` and
+       ``rns_r4_abort_lincomb`` (abort, then a read error, each with 16 read
+       bursts held), each followed by another ring's job checked in full
+   * - KSIP, p = 3, D = 1, data and key word both 2^32 - 1: six masked
+       subtractions cover t < 64p only, so the lane returns 0xFFFFFF42 where
+       the formula gives 0.
+     - medium
+     - The result for any words is defined as the datapath computes it
+       (Montgomery step, six masked subtractions, low 32 bits), which the
+       model computes too, and 68-bit accumulators cover K <= 16 products of
+       any two words.
+     - ``rns_r5_full_range_keys`` against the model

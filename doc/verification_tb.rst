@@ -49,7 +49,9 @@ from its AR, and once several bursts are ready the R channel picks one at random
 for each beat, so read data of different IDs interleaves beat by beat. This is
 the traffic that splits key lines if the DMA assembles them wrongly. A write
 burst gets its response a random time after its last beat, and ready responses
-are returned in random order. AWREADY, WREADY and ARREADY are random, and RVALID
+are returned in random order. Only the oldest burst of an ID may answer, so
+the responses of one ID keep their request order as AXI requires. The engine
+gives every burst in flight its own ID, so this never holds its traffic back. AWREADY, WREADY and ARREADY are random, and RVALID
 and BVALID have random gaps.
 
 A beat whose 32 bytes touch a range of ``errors.txt`` answers with that range's
@@ -287,3 +289,71 @@ the block's own writes. Which beats of an aborted job are written is checked
 only against the model's optional writes and the abort checks above, so the
 abort's own latency is not measured, and the tests give it a few hundred
 cycles with the port frozen before they arm the checks.
+
+The RNS pipeline
+----------------
+
+The same testbench drives ``apy_rns_top`` when the build macro
+``APY_RNS_MACS`` gives its ``MACS`` (8, 16 or 32). The two tops have the same
+ports, so the register driver, the host memory, the write checker, the
+handshake trace and both protocol checkers are shared. The file list is
+``dv/rns_tb/tb.f`` after ``rtl/rns.f``. ``meta.txt`` must then name ``macs``
+and no ``cores`` or ``lanes``, and a build of another ``MACS`` refuses the
+vectors. A ring is enabled without a context. When ``meta.txt`` gives
+``read_latency_min`` and ``read_latency_max``, every read burst of the test
+shows its first beat that many cycles after its AR (drawn per burst between
+the two), in place of the profile's latency.
+
+The RNS block uses ID 0 on both channels and holds RREADY low while it writes
+back into its tile buffer, so the engine's checks of unique IDs and of RREADY
+are left out (parameters of ``tb_axi_sva``), and ``tb_rns_port`` checks the
+block's own rules instead.
+
+.. list-table:: Rules of ``tb_rns_port``
+   :header-rows: 1
+
+   * - Rule
+     - How it is seen at the port
+   * - ID 0 on AR and AW
+     - ``ARID`` and ``AWID`` while valid
+   * - burst lengths
+     - two beats for a read in a submission queue, one beat for a write in a
+       completion queue, eight beats for every other write, at most eight
+       for every other read
+   * - at most 16 read and 16 write bursts outstanding
+     - AR to the last R beat, AW to B
+   * - at most four descriptor reads and four completion writes outstanding
+     - the same, for bursts in the queues
+   * - RREADY low at most 4S cycles per BCONV unit
+     - cycles out of reset with RREADY low, counted since reset, never more
+       than 4 x ``TERMS`` x ``TILES`` summed over the BCONV descriptors
+       read so far, so a KSIP or LINCOMB job alone may never hold it
+   * - ``WSTRB`` zero only in bursts of a stopped job
+     - a beat without strobes only after an abort was written or an error
+       response was seen, never in a completion record, and a beat with
+       strobes never follows one without in the same burst
+   * - responses only to bursts in flight, W only after its AW
+     - counts of the bursts outstanding
+
+RREADY and BREADY low in reset, BREADY high outside it, no valid in reset and
+no unknown control value remain the shared checker's. The 4 KiB rule is its
+page check, and the register port's reset rules are those of ``tb_axil_sva``.
+
+``tb_rns_port`` also prints the figures. A measurement window runs from the
+first R beat that is not part of a descriptor read to the last B response of
+a data write, and is printed at each reset and at the end as a ``PERF
+rns_window`` line with the span, the cycles in it in which ``mac_lanes_busy``
+was high (the one probe inside the block, reached by hierarchical name) and
+the cycles with an R handshake. Each descriptor read gives a ``PERF rns_job``
+line with its operation and sizes. ``dv/rns_perf_report.py`` takes the
+figure tests' simulator logs and writes the results table. It fails a figure
+whose test did not pass, ran other jobs than its workload or has no single
+window, as well as one that misses its target.
+
+Limits of the RNS checks: which job a zero-strobe beat belongs to is not
+known at the port, so once any job has been stopped, later zero-strobe beats
+are allowed whatever their job. The write checker still fails a zero-strobe
+burst whose beats the model expects, because their expected writes are never
+seen. The RREADY budget is summed over a test, so it bounds the total hold
+but not the hold of one unit. Table bursts are not told apart from data
+reads, so their length is only checked to be at most eight beats.
