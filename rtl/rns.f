@@ -1,6 +1,7 @@
 rtl/apy_pkg.sv
 rtl/apy_host_pkg.sv
 rtl/apy_rns_pkg.sv
+rtl/apy_rns_ctrl_pkg.sv
 rtl/apy_fifo.sv
 rtl/apy_fifo_ram.sv
 rtl/apy_rr_arb.sv
@@ -11,6 +12,10 @@ rtl/apy_csel_add.sv
 rtl/apy_mul_half.sv
 rtl/apy_host_regs.sv
 rtl/apy_dispatch_ring.sv
+rtl/apy_rns_jobs.sv
+rtl/apy_rns_read_walk.sv
+rtl/apy_rns_op_walk.sv
+rtl/apy_rns_write_walk.sv
 rtl/apy_rns_ctrl.sv
 rtl/apy_rns_dma.sv
 rtl/apy_rns_table_check.sv
