@@ -1,5 +1,6 @@
 rtl/apy_pkg.sv
 rtl/apy_host_pkg.sv
+rtl/apy_dma_pkg.sv
 rtl/apy_rns_pkg.sv
 rtl/apy_rns_ctrl_pkg.sv
 rtl/apy_fifo.sv
@@ -17,6 +18,9 @@ rtl/apy_rns_read_walk.sv
 rtl/apy_rns_op_walk.sv
 rtl/apy_rns_write_walk.sv
 rtl/apy_rns_ctrl.sv
+rtl/apy_dma_axi_addr.sv
+rtl/apy_rns_dma_rd.sv
+rtl/apy_rns_dma_wr.sv
 rtl/apy_rns_dma.sv
 rtl/apy_rns_table_check.sv
 rtl/apy_rns_table.sv
