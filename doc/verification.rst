@@ -663,3 +663,84 @@ What is not checked yet
 The test list above is what runs. Gaps that are known stand in the known
 issues of the README, and tests that fail on the design are listed in
 ``dv/known_failures.txt``.
+
+The RNS pipeline
+----------------
+
+The RNS pipeline (``apy_rns_top``) is checked in the same way, with its own
+part of the reference model and its own tests in ``dv/tests/cases/rns``. The
+top-level testbench is the engine's, built for the RNS top (see *Top-level
+testbench, The RNS pipeline*), so the register driver, the host memory, the
+write checker and the protocol checkers are the same code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make rns-vectors``
+     - the model writes one vector folder per RNS test
+   * - ``make rns-top``
+     - every RNS test in the simulator and in Verilator with assertions on,
+       Verilator counting line and branch coverage, and both runs of a test
+       compared on their last cycle and their manager-port trace
+   * - ``make rns-top-random``
+     - ``rns_smoke``, ``rns_bconv_smoke``, ``rns_ksip_smoke`` and
+       ``rns_reset_mid_job`` again in the simulator from a random state of
+       every flop of the block
+   * - ``make rns-perf``
+     - the figures below, from the simulator's logs of ``make rns-top``
+   * - ``make rns-test``
+     - the three above, run by ``make test``
+
+Every test checks every write beat and completion record against the model
+(optional beats of stopped jobs at most once each), the register reads of its
+script, the engine's AXI4 and AXI4-Lite protocol checks, the block's port
+rules of ``tb_rns_port`` and the designers' bound checkers, and it fails when
+its cycle budget from ``meta.txt`` runs out. The host memory answers with the
+traffic profile the test or its seed picks, so read latency, RVALID and
+BVALID gaps, AWREADY, WREADY and ARREADY all vary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``rns_smoke``, ``rns_bconv_smoke``, ``rns_ksip_smoke``
+     - one small job of each operation
+   * - ``rns_macs8``, ``rns_macs32``
+     - one job of each operation on the MACS = 8 and 32 builds
+   * - ``rns_bconv_s1``, ``rns_bconv_s32_t64``, ``rns_e64``, ``rns_n65536``,
+       ``rns_lincomb_one_operand``
+     - the limits of S, T, E and N, and one-operand LINCOMB
+   * - ``rns_modulus_max``
+     - moduli just below 2^31 with data words 0, p - 1 and 2^32 - 1
+   * - ``rns_desc_error``, ``rns_table_error``, ``rns_ignored_fields``
+     - every descriptor and table rule, reserved fields and wrapping
+       addresses
+   * - ``rns_bus_error``
+     - SLVERR and DECERR on table, data, key and write traffic of each
+       operation
+   * - ``rns_abort_queued``, ``rns_reset_mid_job``
+     - abort of queued and running jobs, reset with bursts in flight and a
+       register access in the first cycle after it
+   * - ``rns_fence``, ``rns_random_rings``, ``rns_registers``
+     - FENCE, four rings at once, the register map
+   * - ``rns_r1_three_tables`` to ``rns_r5_full_range_keys``
+     - the design-review cases R1 to R5 (*Design review, RNS pipeline*)
+   * - ``rns_fig_bconv``, ``rns_fig_ksip``, ``rns_fig_lincomb``,
+       ``rns_fig_bconv_stream``, ``rns_fig_ksip_lat200``,
+       ``rns_fig_lincomb_lat200``
+     - the figure workloads, outputs checked like any other test
+
+Figures
+~~~~~~~
+
+The lane utilization counts the cycles in which ``mac_lanes_busy`` is high,
+and the read-channel occupancy the cycles with an R handshake, each over the
+window from the first R beat after the descriptor reads to the last write
+response of a data burst. The figure tests run one ring with profile 0 (reads
+due one to four cycles after their AR, every ready high), and the two
+``_lat200`` tests repeat the read workloads with every read's first beat 200
+cycles after its AR. ``make rns-perf`` writes the table to
+``build/rns_top/results.txt``.

@@ -1,1 +1,3 @@
 dv/bind/apy_rns_stores_sva.sv
+dv/bind/apy_rns_ctrl_sva.sv
+dv/bind/apy_rns_dma_sva.sv
