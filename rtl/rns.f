@@ -27,5 +27,6 @@ rtl/apy_rns_table.sv
 rtl/apy_rns_tile.sv
 rtl/apy_rns_keyfifo.sv
 rtl/apy_rns_obuf.sv
+rtl/apy_rns_lane.sv
 rtl/apy_rns_mac.sv
 rtl/apy_rns_top.sv
