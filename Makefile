@@ -62,7 +62,7 @@ lint:
 	done
 	@for macs in $(RNS_LINT_BUILDS); do \
 	  echo "lint apy_rns_top MACS=$$macs"; \
-	  verilator --lint-only -Wall -f rtl/rns.f --top-module apy_rns_top -GMACS=$$macs || exit 1; \
+	  verilator --lint-only -Wall dv/lint/rns.vlt -f rtl/rns.f --top-module apy_rns_top -GMACS=$$macs || exit 1; \
 	  slang --quiet -f rtl/rns.f --top apy_rns_top -G MACS=$$macs || exit 1; \
 	done
 

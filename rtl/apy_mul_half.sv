@@ -22,11 +22,11 @@ module apy_mul_half #(
     word_t carry_row;
   } word_pair_t;
 
-  function automatic word_pair_t compress(input word_t a, input word_t b, input word_t c);
-    word_pair_t result;
-    result.sum_row   = a ^ b ^ c;
-    result.carry_row = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
+  function automatic word_pair_t compress(input word_t row0, input word_t row1, input word_t row2);
+    word_pair_t pair;
+    pair.sum_row   = row0 ^ row1 ^ row2;
+    pair.carry_row = ((row0 & row1) | (row0 & row2) | (row1 & row2)) << 1;
+    return pair;
   endfunction
 
   typedef struct packed {
@@ -34,16 +34,17 @@ module apy_mul_half #(
     logic [WIDTH-1:0] carry_row;
   } rows_t;
 
-  function automatic rows_t multiply_half(input logic [HALF_W-1:0] a, input logic [HALF_W-1:0] b);
+  function automatic rows_t multiply_half(input logic [HALF_W-1:0] lhs,
+                                          input logic [HALF_W-1:0] rhs);
     word_t rows[TREE_ROWS];
-    logic [TREE_ROWS-1:0] b_wide;
+    logic [TREE_ROWS-1:0] rhs_wide;
     logic [HALF_W-1:0] row_bits;
     word_pair_t first;
     word_pair_t second;
-    rows_t result;
-    b_wide = TREE_ROWS'(b);
+    rows_t rows_out;
+    rhs_wide = TREE_ROWS'(rhs);
     for (int unsigned row = 0; row < TREE_ROWS; row++) begin
-      row_bits  = a & {HALF_W{b_wide[row]}};
+      row_bits  = lhs & {HALF_W{rhs_wide[row]}};
       rows[row] = word_t'(row_bits) << row;
     end
 
@@ -56,9 +57,9 @@ module apy_mul_half #(
         rows[2*group+1] = second.carry_row;
       end
     end
-    result.sum_row   = rows[0][WIDTH-1:0];
-    result.carry_row = rows[1][WIDTH-1:0];
-    return result;
+    rows_out.sum_row   = rows[0][WIDTH-1:0];
+    rows_out.carry_row = rows[1][WIDTH-1:0];
+    return rows_out;
   endfunction
 
   rows_t product_rows;
