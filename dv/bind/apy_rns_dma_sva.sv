@@ -126,11 +126,22 @@ module apy_rns_dma_sva
       !dma_obuf_read_valid && !dma_obuf_pop)
   else $error("transfer offered or taken in reset");
 
+  // The readies follow the reset itself, and a disable condition is taken at
+  // once while its property samples the cycle before, so these two start one
+  // cycle after reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
   // RREADY low exactly while the write-back holds it
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready == !mac_dma_rhold)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q |-> m_axi_rready == !mac_dma_rhold)
   else $error("RREADY low without a hold, or high during one");
 
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready)
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> m_axi_bready)
   else $error("BREADY low out of reset");
 
   // AXI handshakes hold until taken
