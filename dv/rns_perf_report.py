@@ -55,8 +55,10 @@ def read_log(path, name):
     header = HEADER.search(text)
     if not header or header.group(1) != name:
         raise ReportError(f"{path}: no testbench header for test {name}")
-    run = {"macs": int(header.group(2)), "passed": f"TEST {name} PASS" in text, "jobs": [],
-           "windows": []}
+    # A bound checker's failure leaves the testbench's verdict alone but fails the run
+    errors = [line for line in text.splitlines() if line.startswith(("ERROR", "%Error", "%Fatal"))]
+    run = {"macs": int(header.group(2)), "passed": f"TEST {name} PASS" in text and not errors,
+           "jobs": [], "windows": [], "errors": errors}
     for index, line in enumerate(text.splitlines(), 1):
         where = f"{path}:{index}"
         if line.startswith("PERF rns_job "):
@@ -81,7 +83,8 @@ def measure(build, test, field, jobs):
         raise ReportError(f"no log {path}")
     run = read_log(path, test)
     if not run["passed"]:
-        raise ReportError(f"{test} did not pass")
+        first = f": {run['errors'][0]}" if run["errors"] else ""
+        raise ReportError(f"{test} did not pass{first}")
     if run["macs"] != DEFAULT_MACS:
         raise ReportError(f"{test} ran at MACS = {run['macs']}, not {DEFAULT_MACS}")
     if sorted(run["jobs"]) != sorted(jobs):
