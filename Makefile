@@ -21,6 +21,7 @@ RNS_LINT_BUILDS ?= 16 8 32
 RNS_ELAB_BUILDS ?= 16 8
 
 UNIT_TESTS  := lane agen keybank fifo_ram
+RNS_UNIT_TESTS := lane table mac dma ctrl
 
 # Verilator runs the top-level tests of builds up to this many cores
 VERILATOR_MAX_CORES ?= 16
@@ -83,22 +84,30 @@ test: model-test unit top top-random perf rns-test
 model-test: venv
 	$(PY) dv/model/test_model.py
 
+# One unit testbench in both simulators: $(call unit_run,FOLDER,TOP,NAME)
+define unit_run
+	  echo "unit $(3) (simulator)"; \
+	  $(call sim_run,-f $(1)/files.f,$(2),$(SEED),,) > $(BUILD)/unit/$(3).sim.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$(3).sim.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$(3).sim.log || { echo "no PASS line"; exit 1; }; \
+	  echo "unit $(3) (verilator)"; \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
+	    -MAKEFLAGS "$(VERILATOR_COMPILER_FLAGS)" -f $(1)/files.f --top-module $(2) \
+	    -Mdir $(BUILD)/unit/$(3).obj \
+	    > $(BUILD)/unit/$(3).build.log 2>&1 || { tail -20 $(BUILD)/unit/$(3).build.log; exit 1; }; \
+	  $(BUILD)/unit/$(3).obj/V$(2) +verilator+coverage+file+$(BUILD)/unit/$(3).coverage.dat \
+	    > $(BUILD)/unit/$(3).verilator.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$(3).verilator.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$(3).verilator.log || { echo "no PASS line"; exit 1; }
+endef
+
 unit:
 	@mkdir -p $(BUILD)/unit
 	@for unit in $(UNIT_TESTS); do \
-	  echo "unit $$unit (simulator)"; \
-	  $(call sim_run,-f dv/unit/$$unit/files.f,tb_$$unit,$(SEED),,) > $(BUILD)/unit/$$unit.sim.log 2>&1 \
-	    || { tail -20 $(BUILD)/unit/$$unit.sim.log; exit 1; }; \
-	  grep -q PASS $(BUILD)/unit/$$unit.sim.log || { echo "no PASS line"; exit 1; }; \
-	  echo "unit $$unit (verilator)"; \
-	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
-	    -MAKEFLAGS "$(VERILATOR_COMPILER_FLAGS)" -f dv/unit/$$unit/files.f --top-module tb_$$unit \
-	    -Mdir $(BUILD)/unit/$$unit.obj \
-	    > $(BUILD)/unit/$$unit.build.log 2>&1 || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
-	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit +verilator+coverage+file+$(BUILD)/unit/$$unit.coverage.dat \
-	    > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
-	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
-	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
+	$(call unit_run,dv/unit/$$unit,tb_$$unit,$$unit); \
+	done
+	@for unit in $(RNS_UNIT_TESTS); do \
+	$(call unit_run,dv/rns/unit/$$unit,tb_rns_$$unit,rns_$$unit); \
 	done
 
 top-random: vectors
@@ -143,8 +152,9 @@ model:
 mutants-draw:
 	dv/mutants/draw.sh
 
-mutants: vectors
+mutants: vectors rns-vectors
 	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(VECTORS) \
+	  --rns-vectors $(RNS_VECTORS) \
 	  --sim "$(SIM_TEMPLATE)" --sim-lint "$(SIM_LINT_TEMPLATE)" --jobs $(JOBS)
 
 # RNS pipeline: its vectors, top-level tests in both simulators, runs from a

@@ -5,11 +5,13 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 count=${1:-30}
+# File name prefix of the units drawn from, so that a new block's draw stays in its own units
+prefix=${2:-apy_}
 seed=${SEED:-apiary-ntt-mutants}
 half=$((count / 2))
 
 # Unit source files: everything in rtl/ except the package and shared primitives
-mapfile -t files < <(ls rtl/apy_*.sv | grep -v -E 'apy_(pkg|fifo|rr_arb|rst_sync|credit_tx)\.sv|_pkg\.sv')
+mapfile -t files < <(ls rtl/"$prefix"*.sv | grep -v -E 'apy_(pkg|fifo|rr_arb|rst_sync|credit_tx)\.sv|_pkg\.sv')
 
 # Candidate lines: assignments that hold an operator of the fixed list
 candidates=$(mktemp)
@@ -42,8 +44,26 @@ mutate() {
   done
 }
 
+# Test expected to catch a fault of the RNS pipeline
+rns_catcher() {
+  case "$2" in
+    *abort* | *stop*) echo "rns:rns_r4_abort_lincomb"; return ;;
+    *error*) echo "rns:rns_bus_error"; return ;;
+    *fence*) echo "rns:rns_fence"; return ;;
+  esac
+  case "$1" in
+    rtl/apy_rns_lane.sv) echo "rns-unit:lane" ;;
+    rtl/apy_rns_table*.sv) echo "rns-unit:table" ;;
+    rtl/apy_rns_dma*.sv) echo "rns:rns_ksip_smoke" ;;
+    *) echo "rns:rns_bconv_smoke" ;;
+  esac
+}
+
 # Test expected to catch a fault: by what the line handles, then by file
 catcher() {
+  case "$1" in
+    rtl/apy_rns_*) rns_catcher "$1" "$2"; return ;;
+  esac
   case "$2" in
     *abort*) echo "top:dr7_abort"; return ;;
     *fault*) echo "top:key_faults"; return ;;

@@ -57,6 +57,18 @@ def one(row, args):
         rewrite_list(f"dv/unit/{name}/files.f", work / "files.f", copy)
         files = ["-f", str(work / "files.f")]
         top, plus, seed = f"tb_{name}", [], "1"
+    elif kind == "rns-unit":
+        rewrite_list(f"dv/rns/unit/{name}/files.f", work / "files.f", copy)
+        files = ["-f", str(work / "files.f")]
+        top, plus, seed = f"tb_rns_{name}", [], "1"
+    elif kind == "rns":
+        rewrite_list("rtl/rns.f", work / "rns.f", copy)
+        vectors = pathlib.Path(args.rns_vectors) / name
+        meta = read_meta(vectors)
+        files = ["-f", str(work / "rns.f"), "-f", "dv/rns_tb/bind.f", "-f", "dv/rns_tb/tb.f",
+                 f"+define+APY_RNS_MACS={meta['macs']}"]
+        top, seed = "tb_top", meta.get("seed", "1")
+        plus = [f"+vectors={vectors}", f"+seed={seed}"]
     else:
         rewrite_list("rtl/apy.f", work / "apy.f", copy)
         meta = read_meta(pathlib.Path(args.vectors) / name)
@@ -69,6 +81,9 @@ def one(row, args):
     if run(expand(args.sim_lint, fill), work / "build.log", args.timeout) != 0:
         return row["id"], "build error"
     if kind == "top" and run(["slang", "--quiet", "-f", str(work / "apy.f"), "--top", "apy_top"],
+                             work / "lint.log", args.timeout) != 0:
+        return row["id"], "build error"
+    if kind == "rns" and run(["slang", "--quiet", "-f", str(work / "rns.f"), "--top", "apy_rns_top"],
                              work / "lint.log", args.timeout) != 0:
         return row["id"], "build error"
     code = run(expand(args.sim, fill), work / "run.log", args.timeout)
@@ -84,6 +99,7 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--vectors", required=True)
+    parser.add_argument("--rns-vectors", required=True)
     parser.add_argument("--sim", required=True, help="run template")
     parser.add_argument("--sim-lint", required=True, help="build-only template")
     parser.add_argument("--enabled", default=str(ROOT / "dv/mutants/enabled.txt"))

@@ -1,17 +1,17 @@
 // Smoke test of the RNS DMA: random requests, stops and response timing against a simple
 // in-order AXI memory; the bound checker does the checking, the test counts completions
-module tb_dma;
+module tb_rns_dma;
   import apy_pkg::*;
   import apy_rns_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
 
   always #1 clk = !clk;
 
-  logic [3:0] m_axi_awid, m_axi_arid, m_axi_awcache, m_axi_arcache;
+  logic [3:0] m_axi_awid, m_axi_arid, m_axi_awcache, m_axi_arcache, m_axi_bid, m_axi_rid;
   logic [63:0] m_axi_awaddr, m_axi_araddr;
   logic [7:0] m_axi_awlen, m_axi_arlen;
   logic [2:0] m_axi_awsize, m_axi_arsize, m_axi_awprot, m_axi_arprot;
@@ -79,7 +79,7 @@ module tb_dma;
     m_axi_awready <= ($urandom_range(0, 3) != 0);
   end
 
-  assign m_axi_rlast = (ar_len_q.size() != 0) && (r_beat + 1 == ar_len_q[0]);
+  always_comb m_axi_rlast = (ar_len_q.size() != 0) && (r_beat + 1 == ar_len_q[0]);
   assign m_axi_rid   = '0;
   assign m_axi_bid   = '0;
 
@@ -157,7 +157,10 @@ module tb_dma;
     end
   end
 
+  // Reset falls before the first edge, so that every flop sees it
   initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     ctrl_dma_stop = '0;
     mac_dma_rhold = 1'b0;
     m_axi_rvalid = 1'b0;
@@ -183,6 +186,8 @@ module tb_dma;
     if ((tables_done != tables_sent) || (tiles_landed + keys_landed != reads_sent) ||
         (markers_done != markers_sent) || (ctl_done != ctl_sent)) begin
       $error("requests left without their completion");
+    end else begin
+      $display("tb_rns_dma PASS");
     end
     $finish;
   end
