@@ -354,4 +354,220 @@ module apy_rns_dma_landing_fv
     end
   end
 
+  // The watched request reaches its end on every path
+  always_comb begin
+    if (rst_n && !first_cycle_q) begin
+      cover (watch_turn && rd_land_done && !watch_drained_q && (watch_kind_q == KIND_TILE));
+      cover (watch_turn && rd_land_done && !watch_drained_q && (watch_kind_q == KIND_TABLE) &&
+             watch_table_last_q);
+      cover (watch_turn && rd_land_done && watch_drained_q && (watch_kind_q == KIND_KEY));
+      cover (watch_turn && rd_land_done && watch_drained_q && (watch_kind_q == KIND_TABLE));
+      cover (watch_turn && rd_land_done && (watch_kind_q == KIND_DESC));
+      cover (watch_turn && land_any && mac_dma_rhold && (watch_landed_q != '0));
+    end
+  end
+
+  // Invariants of the read half, each an assertion of its own, so that the properties above
+  // are inductive. The route FIFO is read position by position from its head, with its entries
+  // laid out as in the read half.
+  typedef struct packed {
+    kind_e                  kind;
+    logic                   drained;
+    logic [JOB_W-1:0]       job;
+    logic [BLOCK_W-1:0]     block;
+    logic                   slot;
+    logic [TABLE_ROW_W-1:0] row;
+    logic                   table_last;
+    logic [2:0]             beats_minus_one;
+  } route_t;
+
+  localparam int unsigned PTR_W = (BURSTS > 1) ? $clog2(BURSTS) : 1;
+  localparam int unsigned COUNT_W = $clog2(BURSTS + 1);
+  localparam int unsigned BURST_LEN_W = apy_dma_pkg::BURST_LEN_W;
+
+  route_t                    route_slot         [BURSTS];
+  route_t                    route_entry        [BURSTS];
+  logic                      route_held         [BURSTS];
+  logic   [BEAT_COUNT_W-1:0] route_tag          [BURSTS];
+  logic   [BEAT_COUNT_W-1:0] route_tag_end;
+  logic   [     COUNT_W-1:0] route_count_q;
+  logic   [       PTR_W-1:0] route_read_ptr_q;
+  logic   [       PTR_W-1:0] route_write_ptr_q;
+  logic   [     COUNT_W-1:0] route_drained;
+  logic                      route_drained_seen;
+  logic                      route_drained_tail;
+  logic                      route_bus_any;
+  logic   [       PTR_W-1:0] route_bus_last;
+  logic                      ar_valid_q;
+  logic   [ BURST_LEN_W-1:0] ar_len_q;
+  logic   [             6:0] ar_beat_q;
+  logic   [       SEQ_W-1:0] popped;
+  logic   [       SEQ_W-1:0] watch_place;
+  logic                      watch_held;
+  logic                      watch_leaving;
+  route_t                    watch_entry;
+  logic   [BEAT_COUNT_W-1:0] watch_tag;
+  logic   [BEAT_COUNT_W-1:0] beats_open;
+  logic   [             3:0] head_landed;
+
+  for (genvar slot = 0; slot < BURSTS; slot++) begin : g_route_slot
+    assign route_slot[slot] = dut.u_route.entries_q[slot];
+  end
+
+  assign route_count_q = dut.u_route.count_q;
+  assign route_read_ptr_q = dut.u_route.read_ptr_q;
+  assign route_write_ptr_q = dut.u_route.write_ptr_q;
+  assign ar_valid_q = dut.u_ar.valid_q;
+  assign ar_len_q = dut.u_ar.len_q;
+  assign ar_beat_q = dut.u_ar.beat_q[6:0];
+
+  always_comb begin
+    logic [BEAT_COUNT_W-1:0] tag;
+    tag = beats_sent_q - BEAT_COUNT_W'(dut.head_beat_q);
+    route_drained = '0;
+    route_drained_seen = 1'b0;
+    route_drained_tail = 1'b1;
+    route_bus_any = 1'b0;
+    route_bus_last = '0;
+    for (int unsigned place = 0; place < BURSTS; place++) begin
+      route_entry[place] = route_slot[(int'(route_read_ptr_q)+place)%BURSTS];
+      route_held[place]  = (place < route_count_q);
+      route_tag[place]   = tag;
+      if (route_held[place]) begin
+        if (route_entry[place].drained) begin
+          route_drained = route_drained + 1'b1;
+          route_drained_seen = 1'b1;
+        end else begin
+          if (route_drained_seen) route_drained_tail = 1'b0;
+          route_bus_any = 1'b1;
+          route_bus_last = PTR_W'(place);
+          tag = tag + BEAT_COUNT_W'(route_entry[place].beats_minus_one) + 1'b1;
+        end
+      end
+    end
+    route_tag_end = tag;
+  end
+
+  assign popped = landed_q + SEQ_W'(rd_land_done);
+  assign watch_place = watch_seq_q - popped;
+  assign watch_held = watch_q && !watch_over_q && (watch_place < SEQ_W'(route_count_q));
+  assign watch_leaving = watch_q && !watch_over_q && rd_land_done && (watch_seq_q == landed_q);
+  assign watch_entry = route_entry[PTR_W'(watch_place)];
+  assign watch_tag = route_tag[PTR_W'(watch_place)];
+  assign beats_open = beats_asked_q - beats_sent_q;
+  assign head_landed = 4'(dut.head_beat_q) - 4'(dut.land_valid_s1 && !rd_land_done);
+
+  always_comb begin
+    if (rst_n && !first_cycle_q) begin
+      // Route FIFO against the harness's counters
+      assert (route_count_q <= COUNT_W'(BURSTS));
+      assert ((int'(route_read_ptr_q) < BURSTS) && (int'(route_write_ptr_q) < BURSTS));
+      assert (int'(route_write_ptr_q) == (int'(route_read_ptr_q) + int'(route_count_q)) % BURSTS);
+      assert (SEQ_W'(route_count_q) == SEQ_W'(accepted_q - popped));
+      if (rd_land_done) assert (route_count_q < COUNT_W'(BURSTS));
+      assert (route_drained == dut.drained_count_q);
+      for (int unsigned place = 0; place < BURSTS; place++) begin
+        if (route_held[place] && (route_entry[place].kind == KIND_DESC)) begin
+          assert (!route_entry[place].drained);
+        end
+        if (route_held[place] && (route_entry[place].kind inside {KIND_TILE, KIND_KEY})) begin
+          assert (route_entry[place].beats_minus_one == 3'(TILE_BEATS - 1));
+        end
+      end
+      assert (route_drained_tail);
+
+      // AR register holds the last burst of the FIFO
+      assert (SEQ_W'(bus_accepted_q - ar_sent_q) == SEQ_W'(ar_valid_q));
+      if (ar_valid_q) begin
+        assert (route_bus_any);
+        assert (ar_len_q == BURST_LEN_W'(route_entry[route_bus_last].beats_minus_one) + 1'b1);
+        assert (beats_asked_q == route_tag_end - BEAT_COUNT_W'(ar_len_q));
+        if (route_bus_last == '0) assert (dut.head_beat_q == '0);
+      end else begin
+        assert (beats_asked_q == route_tag_end);
+      end
+      assert (beats_open <= BEAT_COUNT_W'(BURSTS * TILE_BEATS));
+
+      // Head beat counter and landing stage
+      if (!route_held[0] || route_entry[0].drained) assert (dut.head_beat_q == '0);
+      if (route_held[0]) assert (dut.head_beat_q <= route_entry[0].beats_minus_one);
+      if (dut.land_valid_s1 && !rd_land_done) begin
+        assert (route_held[0] && !route_entry[0].drained && (dut.head_beat_q != '0));
+        assert (dut.land_kind_s1 == route_entry[0].kind);
+        assert (dut.land_job_s1 == route_entry[0].job);
+        assert (dut.land_block_s1 == route_entry[0].block);
+        assert (dut.land_slot_s1 == route_entry[0].slot);
+        assert (dut.land_table_last_s1 == route_entry[0].table_last);
+        assert (dut.land_beat_s1 == dut.head_beat_q - 3'd1);
+        assert (dut.land_row_s1 ==
+                route_entry[0].row + TABLE_ROW_W'(dut.head_beat_q) - TABLE_ROW_W'(1));
+        assert (!dut.land_last_s1);
+        assert (dut.land_data_s1[BEAT_COUNT_W-1:0] == beats_sent_q - 1'b1);
+      end
+
+      // The watched request in the FIFO or on its way out
+      if (!watch_q) assert (!watch_ar_q && !watch_over_q && (watch_landed_q == '0));
+      if (watch_over_q) assert (watch_drained_q || watch_ar_q);
+      if (watch_kind_q == KIND_DESC) assert (!watch_drained_q);
+      if (watch_drained_q) assert (!watch_ar_q);
+      if (watch_q && !watch_over_q) begin
+        assert (watch_held || watch_leaving);
+        assert (SEQ_W'(watch_seq_q - landed_q) <= SEQ_W'(BURSTS));
+      end
+      if (watch_held) begin
+        assert (watch_entry.kind == watch_kind_q);
+        assert (watch_entry.drained == watch_drained_q);
+        assert (watch_entry.beats_minus_one == watch_beats_minus_one_q);
+        if (watch_kind_q == KIND_TABLE) begin
+          assert (watch_entry.job == watch_job_q);
+          assert (watch_entry.slot == watch_slot_q);
+          assert (watch_entry.row == watch_row_q);
+          assert (watch_entry.table_last == watch_table_last_q);
+        end
+        if (watch_kind_q == KIND_TILE) assert (watch_entry.block == watch_block_q);
+        if (watch_place == '0) begin
+          assert (watch_landed_q == head_landed);
+        end else begin
+          assert (watch_landed_q == '0);
+        end
+        if (!watch_drained_q) begin
+          if (ar_valid_q && (PTR_W'(watch_place) == route_bus_last)) begin
+            assert (!watch_ar_q);
+            assert (ar_sent_q == watch_bus_seq_q);
+            assert (ar_beat_q == watch_host_beat_q);
+          end else begin
+            assert (watch_ar_q);
+            assert (watch_first_beat_q == watch_tag);
+          end
+        end
+      end
+
+      // Its last landing beat in the landing stage
+      if (watch_leaving) begin
+        assert (dut.land_kind_s1 == watch_kind_q);
+        if (watch_kind_q == KIND_TABLE) begin
+          assert (dut.land_job_s1 == watch_job_q);
+          assert (dut.land_table_last_s1 == watch_table_last_q);
+          assert (dut.land_slot_s1 == watch_slot_q);
+        end
+        if (watch_kind_q == KIND_TILE) assert (dut.land_block_s1 == watch_block_q);
+        if (watch_drained_q) begin
+          assert (watch_landed_q == '0);
+          assert (dut.land_valid_s1 == (watch_kind_q != KIND_TABLE));
+          assert (!dut.land_write_s1 && dut.land_last_s1 && (dut.land_beat_s1 == '0));
+        end else begin
+          assert (watch_ar_q);
+          assert (dut.land_valid_s1 && dut.land_last_s1);
+          assert (watch_landed_q == {1'b0, watch_beats_minus_one_q});
+          assert (dut.land_beat_s1 == watch_beats_minus_one_q);
+          if (watch_kind_q == KIND_TABLE) begin
+            assert (dut.land_row_s1 == watch_row_q + TABLE_ROW_W'(watch_beats_minus_one_q));
+          end
+          assert (dut.land_data_s1[BEAT_COUNT_W-1:0] ==
+                  watch_first_beat_q + BEAT_COUNT_W'(watch_beats_minus_one_q));
+        end
+      end
+    end
+  end
+
 endmodule

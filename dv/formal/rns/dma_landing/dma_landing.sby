@@ -1,30 +1,27 @@
 [tasks]
 landing
-landing_small
-bounded
+landing_wide
 cover
 
 [options]
 landing: mode prove
-landing_small: mode prove
-bounded: mode bmc
-bounded: depth 20
+landing: depth 2
+landing_wide: mode prove
+landing_wide: depth 2
 cover: mode cover
 cover: depth 24
-timeout 1200
+timeout 900
 
 [engines]
-landing: abc pdr
-landing_small: abc pdr
-bounded: smtbmc yices
+landing: smtbmc yices
+landing_wide: smtbmc yices
 cover: smtbmc yices
 
 [script]
 # units not named here are found by module name in rtl
-landing: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv
-cover: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv
-landing_small: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv -G BURSTS=2
-bounded: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv -G BURSTS=2
+landing: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv -G BURSTS=3
+landing_wide: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv -G BURSTS=4
+cover: read_slang -y rtl rtl/apy_pkg.sv rtl/apy_dma_pkg.sv rtl/apy_rns_pkg.sv apy_rns_dma_landing_fv.sv --top apy_rns_dma_landing_fv -G BURSTS=3
 prep -top apy_rns_dma_landing_fv
 
 [files]
