@@ -744,3 +744,54 @@ due one to four cycles after their AR, every ready high), and the two
 ``_lat200`` tests repeat the read workloads with every read's first beat 200
 cycles after its AR. ``make rns-perf`` writes the table to
 ``build/rns_top/results.txt``.
+
+.. list-table:: Figures of ``make rns-perf``
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - BCONV lane utilization, N = 4,096, S = 4, T = 8, MACS = 16
+     - at least 85%
+     - 98.5% (9,216 of 9,355 cycles)
+   * - KSIP read-channel occupancy, N = 4,096, D = 3, E = 8
+     - at least 85%
+     - 99.8% (36,868 of 36,935 cycles)
+   * - LINCOMB read-channel occupancy, N = 4,096, E = 8, two operands
+     - at least 85%
+     - 99.3% (8,196 of 8,257 cycles)
+   * - lane utilization, 16 BCONV jobs, N = 1,024, S = 4, T = 8, three
+       tables in rotation
+     - at least 85%
+     - 99.5% (36,864 of 37,038 cycles)
+   * - KSIP read-channel occupancy at a read latency of 200 cycles
+     - reported
+     - 61.1%
+   * - LINCOMB read-channel occupancy at a read latency of 200 cycles
+     - reported
+     - 60.4%
+
+At a read latency of 200 cycles the sixteen read bursts in flight carry 128
+beats, so about 64% is the most the port allows. In ``rns_fig_bconv`` RREADY
+was low for 1,024 cycles, exactly 4S for each of the 64 units.
+
+Results
+~~~~~~~
+
+In the simulator 30 of the 35 tests pass, and so do the four runs from a
+random initial state. The five that fail are listed in
+``dv/known_failures.txt``. ``rns_bus_error`` fails on the block:
+after the error response of a data write, a W beat that was already presented
+without being accepted changed its ``WSTRB`` to zero, which the shared AXI
+checker refuses. ``rns_fence`` and the three ``rns_r4_abort`` tests fail on
+their register scripts (see the list for the reasons).
+
+Verilator refuses the MAC array's bound checker (a property local variable
+used across a variable delay), so ``make rns-top`` fails every Verilator run
+until that checker is rewritten. A run of all 35 tests with that one checker
+left out gave the same verdicts as the simulator, and every test that ended
+in both simulators ended on the same cycle with the same manager-port trace.
+The coverage of those Verilator runs (the 30 tests that wrote coverage data)
+over the RNS pipeline's RTL and the shared units it uses was 97.4% of lines
+and 95.1% of branches. That figure was not measured by ``make coverage`` and
+is not yet part of its report.
