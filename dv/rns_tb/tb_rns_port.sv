@@ -92,20 +92,18 @@ module tb_rns_port (
   // Burst lengths: two-beat descriptors, one-beat completions, eight-beat
   // data, tables of up to eight beats
   ar_length :
-  assert property (@(posedge clk) !in_reset && m_axi_arvalid |->
-                   (in_submission_queue(m_axi_araddr) ? m_axi_arlen == DESCRIPTOR_BURST_LENGTH
-                                                      : m_axi_arlen <= DATA_BURST_LENGTH))
+  assert property (@(posedge clk) !in_reset && m_axi_arvalid |-> (in_submission_queue(
+      m_axi_araddr
+  ) ? m_axi_arlen == DESCRIPTOR_BURST_LENGTH : m_axi_arlen <= DATA_BURST_LENGTH))
   else
-    fail($sformatf(
-         "AR at 0x%016x with ARLEN %0d", $sampled(m_axi_araddr), $sampled(m_axi_arlen)));
+    fail($sformatf("AR at 0x%016x with ARLEN %0d", $sampled(m_axi_araddr), $sampled(m_axi_arlen)));
 
   aw_length :
-  assert property (@(posedge clk) !in_reset && m_axi_awvalid |->
-                   (in_completion_queue(m_axi_awaddr) ? m_axi_awlen == '0
-                                                      : m_axi_awlen == DATA_BURST_LENGTH))
+  assert property (@(posedge clk) !in_reset && m_axi_awvalid |-> (in_completion_queue(
+      m_axi_awaddr
+  ) ? m_axi_awlen == '0 : m_axi_awlen == DATA_BURST_LENGTH))
   else
-    fail($sformatf(
-         "AW at 0x%016x with AWLEN %0d", $sampled(m_axi_awaddr), $sampled(m_axi_awlen)));
+    fail($sformatf("AW at 0x%016x with AWLEN %0d", $sampled(m_axi_awaddr), $sampled(m_axi_awlen)));
 
   // Bursts in flight, AR to last R and AW to B
   logic [7:0] reads_open_q;
@@ -201,9 +199,8 @@ module tb_rns_port (
     span = window_last - window_first + 1;
     $display(
         "PERF rns_window jobs=%0d bconv_units=%0d first=%0d last=%0d span=%0d lanes_busy=%0d read_beats=%0d rready_low=%0d lanes=%0.1f reads=%0.1f",
-        jobs, bconv_units, window_first, window_last, span,
-        busy_last - busy_first, read_last - read_first, hold_cycles,
-        100.0 * real'(busy_last - busy_first) / real'(span),
+        jobs, bconv_units, window_first, window_last, span, busy_last - busy_first,
+        read_last - read_first, hold_cycles, 100.0 * real'(busy_last - busy_first) / real'(span),
         100.0 * real'(read_last - read_first) / real'(span));
   endfunction
 
@@ -305,11 +302,11 @@ module tb_rns_port (
             end
           end else begin
             if (!window_open) begin
-              window_open = 1'b1;
+              window_open  = 1'b1;
               window_first = cycle;
-              window_last = 0;
-              busy_first = busy_total - 64'(lanes_busy === 1'b1);
-              read_first = read_total - 1;
+              window_last  = 0;
+              busy_first   = busy_total - 64'(lanes_busy === 1'b1);
+              read_first   = read_total - 1;
             end
           end
           reads[0].seen++;

@@ -446,8 +446,11 @@ module tb_host_mem (
     logic [63:0] address;
     logic [1:0] resp;
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= local_cycle && released(reads[i].serial) && !reads[i].pinned &&
-          oldest_read_of_id(i)) begin
+      if (reads[i].due <= local_cycle && released(
+              reads[i].serial
+          ) && !reads[i].pinned && oldest_read_of_id(
+              i
+          )) begin
         ready.push_back(i);
       end
     end
@@ -474,7 +477,9 @@ module tb_host_mem (
     for (int i = 0; i < responses.size(); i++) begin
       if (responses[i].due <= local_cycle && released(
               responses[i].serial
-          ) && !responses[i].pinned && oldest_response_of_id(i)) begin
+          ) && !responses[i].pinned && oldest_response_of_id(
+              i
+          )) begin
         ready.push_back(i);
       end
     end
@@ -811,11 +816,11 @@ module tb_host_mem (
                                input int unsigned value3 = 0, input int unsigned value4 = 0,
                                input logic [63:0] low = '0, input logic [63:0] high = '0);
     request_t entry;
-    entry.kind = kind;
+    entry.kind  = kind;
     entry.cycle = cycle_count;
     entry.value = '{value0, value1, value2, value3, value4};
-    entry.low = low;
-    entry.high = high;
+    entry.low   = low;
+    entry.high  = high;
     requests.push_back(entry);
   endfunction
 
@@ -942,8 +947,8 @@ module tb_host_mem (
         ar_presented_at_abort = 1'b0;
         gather_idle = 0;
         reads.push_back('{serial: next_serial, id: m_axi_arid, address: m_axi_araddr,
-                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(read_due_latency()),
-                        pinned: 1'b0});
+                        beats: int'(m_axi_arlen) + 1, sent: 0,
+                        due: local_cycle + 64'(read_due_latency()), pinned: 1'b0});
         next_serial++;
       end
       if (m_axi_rvalid && m_axi_rready) begin
