@@ -204,17 +204,29 @@ module apy_rns_mac_sva
   assert property (@(posedge clk) disable iff (!rst_n) mac_tile_wb_valid |-> $past(mac_dma_rhold))
   else $error("rns mac: write-back of block %0d without rhold", mac_tile_wb_block);
 
-  property writeback_rows_p;
-    logic [TILE_ROW_SEL_W-1:0] row;
-    @(posedge clk) disable iff (!rst_n)
-    (mac_tile_wb_valid && (mac_tile_wb_row != TILE_ROW_SEL_W'(LAST_ROW)),
-    row = mac_tile_wb_row
-    ) |-> ##[1:2] (mac_tile_wb_valid && (mac_tile_wb_row == row + 1'b1));
-  endproperty
+  // A block's write-back rows follow each other in order, at most one cycle apart
+  logic writeback_open_q;
+  logic [TILE_ROW_SEL_W-1:0] writeback_next_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_open_q <= 1'b0;
+      writeback_next_row_q <= '0;
+    end else if (mac_tile_wb_valid) begin
+      writeback_open_q <= (mac_tile_wb_row != TILE_ROW_SEL_W'(LAST_ROW));
+      writeback_next_row_q <= mac_tile_wb_row + 1'b1;
+    end
+  end
 
   a_writeback_rows :
-  assert property (writeback_rows_p)
-  else $error("rns mac: write-back rows out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_tile_wb_valid |-> (mac_tile_wb_row == (writeback_open_q ? writeback_next_row_q : '0)))
+  else $error("rns mac: write-back row %0d out of order", mac_tile_wb_row);
+
+  a_writeback_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    writeback_open_q && !mac_tile_wb_valid |=> mac_tile_wb_valid)
+  else $error("rns mac: write-back rows more than one cycle apart");
 
   // Output buffer: rows in order, and never more blocks than reserved
   a_obuf_rows :
