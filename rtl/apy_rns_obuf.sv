@@ -74,7 +74,6 @@ module apy_rns_obuf
   logic [  BANKS-1:0][BEAT_W-1:0] bank_read_data;
   logic [GROUP_W-1:0]             read_row;
   logic [ BANK_W-1:0]             read_bank;
-  logic [ BANK_W-1:0]             read_bank_q;
 
   assign read_row = GROUP_W'(dma_obuf_read_beat >> BANK_SHIFT);
 
@@ -101,14 +100,20 @@ module apy_rns_obuf
     );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_bank_q <= '0;
-    end else if (dma_obuf_read_valid) begin
-      read_bank_q <= read_bank;
-    end
-  end
+  if (BANKS > 1) begin : g_read_select
+    logic [BANK_W-1:0] read_bank_q;
 
-  assign obuf_dma_read_data = bank_read_data[read_bank_q];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_bank_q <= '0;
+      end else if (dma_obuf_read_valid) begin
+        read_bank_q <= read_bank;
+      end
+    end
+
+    assign obuf_dma_read_data = bank_read_data[read_bank_q];
+  end else begin : g_read_one
+    assign obuf_dma_read_data = bank_read_data[0];
+  end
 
 endmodule

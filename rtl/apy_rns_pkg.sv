@@ -26,7 +26,6 @@ package apy_rns_pkg;
   localparam int unsigned TABLE_ROWS = 304;
 
   // Widths
-  localparam int unsigned ACC_W = 68;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned BLOCK_W = $clog2(TILE_BLOCKS);
   localparam int unsigned KEY_TILE_W = $clog2(KEY_TILES);
