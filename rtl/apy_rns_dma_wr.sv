@@ -95,6 +95,9 @@ module apy_rns_dma_wr
   logic                            idle;
   logic                            bus_free;
   logic                            write_stopped;
+  logic                            w_strobe_off;
+  logic                            w_shown_q;
+  logic                            w_strobe_off_q;
   logic                            data_can;
   logic                            ctl_fire;
   logic                            data_fire;
@@ -284,10 +287,23 @@ module apy_rns_dma_wr
   assign m_axi_wvalid = w_head_valid && (aw_ahead_q != '0);
   assign m_axi_wdata = w_head.data;
   assign m_axi_wlast = w_head.last;
-  assign m_axi_wstrb = (!w_head.ctl && job_stopped[w_head.job]) ? '0 : '1;
+  assign m_axi_wstrb = w_strobe_off ? '0 : '1;
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign wlast_fire = w_fire && w_head.last;
+
+  // A beat keeps the strobes it was first shown with until it is taken
+  assign w_strobe_off = w_shown_q ? w_strobe_off_q : !w_head.ctl && job_stopped[w_head.job];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_shown_q      <= 1'b0;
+      w_strobe_off_q <= 1'b0;
+    end else begin
+      w_shown_q      <= m_axi_wvalid && !m_axi_wready;
+      w_strobe_off_q <= w_strobe_off;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -97,11 +97,13 @@ module apy_rns_lane_sva #(
   ))
   else $error("rns lane: result without a last term");
 
-  // The reducer property of the proof, here at full width: the result is the specification's
+  // The reducer property of the proof, here at full width: the result is the specification's.
+  // A stopped job's operations read tiles that were never landed, whose words are unknown in a
+  // four-state run, so the check takes outputs whose expected value is known.
   a_result :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (result == $past(
-      expected_q, LATENCY - 2
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !$isunknown($past(expected_q, LATENCY - 2)) |->
+      (result == $past(expected_q, LATENCY - 2)))
   else $error("rns lane: result %h, expected %h", result, $past(expected_q, LATENCY - 2));
 
 endmodule

@@ -167,13 +167,16 @@ module apy_rns_tile_sva
     dma_tile_land_valid |-> (dma_tile_land.block == next_block_q))
   else $error("tile: landing block %0d, expected %0d", dma_tile_land.block, next_block_q);
 
-  // A tile is beats 0 to 7 with last on 7, or one drained beat with last
+  // A tile is beats 0 to 7 with last on 7, of which a stopped job's write
+  // nothing, or one drained beat with last
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_tile_land_valid && in_tile_q |-> dma_tile_land.write && (dma_tile_land.beat == next_beat_q))
+    dma_tile_land_valid && in_tile_q |-> (dma_tile_land.beat == next_beat_q) &&
+      (dma_tile_land.last == (dma_tile_land.beat == BEAT_INDEX_W'(TILE_BEATS - 1))))
   else $error("tile: beat %0d out of order", dma_tile_land.beat);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_tile_land_valid && !in_tile_q && dma_tile_land.write |-> (dma_tile_land.beat == '0))
+    dma_tile_land_valid && !in_tile_q |-> ((dma_tile_land.beat == '0) && !dma_tile_land.last) ||
+      (!dma_tile_land.write && dma_tile_land.last))
   else $error("tile: tile starts at beat %0d", dma_tile_land.beat);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,9 +184,6 @@ module apy_rns_tile_sva
       (dma_tile_land.last == (dma_tile_land.beat == BEAT_INDEX_W'(TILE_BEATS - 1))))
   else $error("tile: last on beat %0d", dma_tile_land.beat);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dma_tile_land_valid && !dma_tile_land.write |-> dma_tile_land.last && !in_tile_q)
-  else $error("tile: drained beat inside a tile or without last");
 
 endmodule
 
@@ -228,12 +228,16 @@ module apy_rns_keyfifo_sva
   ))
   else $error("key FIFO: read tile unknown");
 
+  // A tile is beats 0 to 7 with last on 7, of which a stopped job's write
+  // nothing, or one drained beat with last
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_key_land_valid && in_tile_q |-> dma_key_land.write && (dma_key_land.beat == next_beat_q))
+    dma_key_land_valid && in_tile_q |-> (dma_key_land.beat == next_beat_q) &&
+      (dma_key_land.last == (dma_key_land.beat == BEAT_INDEX_W'(TILE_BEATS - 1))))
   else $error("key FIFO: beat %0d out of order", dma_key_land.beat);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_key_land_valid && !in_tile_q && dma_key_land.write |-> (dma_key_land.beat == '0))
+    dma_key_land_valid && !in_tile_q |-> ((dma_key_land.beat == '0) && !dma_key_land.last) ||
+      (!dma_key_land.write && dma_key_land.last))
   else $error("key FIFO: tile starts at beat %0d", dma_key_land.beat);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,9 +245,6 @@ module apy_rns_keyfifo_sva
       (dma_key_land.last == (dma_key_land.beat == BEAT_INDEX_W'(TILE_BEATS - 1))))
   else $error("key FIFO: last on beat %0d", dma_key_land.beat);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dma_key_land_valid && !dma_key_land.write |-> dma_key_land.last && !in_tile_q)
-  else $error("key FIFO: drained beat inside a tile or without last");
 
 endmodule
 
