@@ -262,10 +262,17 @@ module apy_rns_dma_sva
       !m_axi_wlast |=> m_axi_wvalid)
   else $error("gap inside a write burst");
 
-  // WSTRB is all ones, or zero on a block beat of a stopped job
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |->
-      (m_axi_wstrb == '1) || ((m_axi_wstrb == '0) && !w_head_ctl && job_stopped[w_head_job]))
+  // WSTRB is all ones, or zero on a block beat of a job stopped when the beat was first shown,
+  // and a beat keeps its strobes until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !$past(
+      m_axi_wvalid && !m_axi_wready
+  ) |-> (m_axi_wstrb == '1) || ((m_axi_wstrb == '0) && !w_head_ctl && job_stopped[w_head_job]))
   else $error("partial strobe, or zero strobe outside a stopped job");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> $stable(
+      m_axi_wstrb
+  ))
+  else $error("WSTRB changed before its beat was taken");
 
   // Output buffer: reads and pops only of a complete block
   assert property (@(posedge clk) disable iff (!rst_n) dma_obuf_read_valid |-> obuf_dma_block_valid)
