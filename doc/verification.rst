@@ -786,7 +786,7 @@ without being accepted changed its ``WSTRB`` to zero, which the shared AXI
 checker refuses. ``rns_fence`` and the three ``rns_r4_abort`` tests fail on
 their register scripts (see the list for the reasons).
 
-``make rns-test`` then gives the same verdicts in Verilator, and the 30
+``make rns-test`` gives the same verdicts in Verilator, and the 30
 tests that pass in both simulators end on the same cycle with the same
 manager-port trace. The coverage of those Verilator runs (the 30 passing
 tests write coverage data) over the RNS pipeline's RTL and the shared units
