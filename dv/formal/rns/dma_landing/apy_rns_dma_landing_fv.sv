@@ -410,6 +410,15 @@ module apy_rns_dma_landing_fv
   logic   [BEAT_COUNT_W-1:0] beats_open;
   logic   [             3:0] head_landed;
 
+  // Slot of the entry a number of places behind a pointer
+  function automatic logic [PTR_W-1:0] wrap(input logic [PTR_W-1:0] pointer,
+                                            input logic [COUNT_W-1:0] places);
+    logic [COUNT_W:0] slot;
+    slot = (COUNT_W + 1)'(pointer) + (COUNT_W + 1)'(places);
+    if (slot >= (COUNT_W + 1)'(BURSTS)) slot = slot - (COUNT_W + 1)'(BURSTS);
+    return PTR_W'(slot);
+  endfunction
+
   for (genvar slot = 0; slot < BURSTS; slot++) begin : g_route_slot
     assign route_slot[slot] = dut.u_route.entries_q[slot];
   end
@@ -430,7 +439,7 @@ module apy_rns_dma_landing_fv
     route_bus_any = 1'b0;
     route_bus_last = '0;
     for (int unsigned place = 0; place < BURSTS; place++) begin
-      route_entry[place] = route_slot[(int'(route_read_ptr_q)+place)%BURSTS];
+      route_entry[place] = route_slot[wrap(route_read_ptr_q, COUNT_W'(place))];
       route_held[place]  = (place < route_count_q);
       route_tag[place]   = tag;
       if (route_held[place]) begin
@@ -461,8 +470,9 @@ module apy_rns_dma_landing_fv
     if (rst_n && !first_cycle_q) begin
       // Route FIFO against the harness's counters
       assert (route_count_q <= COUNT_W'(BURSTS));
-      assert ((int'(route_read_ptr_q) < BURSTS) && (int'(route_write_ptr_q) < BURSTS));
-      assert (int'(route_write_ptr_q) == (int'(route_read_ptr_q) + int'(route_count_q)) % BURSTS);
+      assert (route_read_ptr_q <= PTR_W'(BURSTS - 1));
+      assert (route_write_ptr_q <= PTR_W'(BURSTS - 1));
+      assert (route_write_ptr_q == wrap(route_read_ptr_q, route_count_q));
       assert (SEQ_W'(route_count_q) == SEQ_W'(accepted_q - popped));
       if (rd_land_done) assert (route_count_q < COUNT_W'(BURSTS));
       assert (route_drained == dut.drained_count_q);

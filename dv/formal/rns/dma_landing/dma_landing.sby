@@ -5,9 +5,9 @@ cover
 
 [options]
 landing: mode prove
-landing: depth 2
+landing: depth 1
 landing_wide: mode prove
-landing_wide: depth 2
+landing_wide: depth 1
 cover: mode cover
 cover: depth 24
 timeout 900
