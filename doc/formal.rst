@@ -417,3 +417,221 @@ key checker follows each access of a bank to its response and requires zeros
 from a read whose access missed. The constant-time checker compares the public
 outputs of two copies of a core and a key bank, which ``tb_core_ct`` runs with
 the same jobs and key requests and different random secrets.
+
+Apiary-RNS
+----------
+
+Two properties of the RNS block are proved: the DMA lands every read beat
+exactly once, where its request said and in request order, and the block runs
+in constant time. The harnesses are in ``dv/formal/rns/dma_landing`` and
+``dv/formal/rns/ct``. Every task holds for all time from reset.
+
+Read landing
+~~~~~~~~~~~~
+
+The harness drives the read half of the DMA (``apy_rns_dma_rd``) with free
+descriptor reads, table bursts, tile and key requests and job stops, and free
+AR, R and RREADY-hold timing. A responder sends R beats only for bursts whose
+AR has gone, in order, and tags every beat with its count, so the landed data
+names the beat it came from. One request, chosen freely when it is accepted,
+is watched. We prove the following for it, and because the choice is free,
+they hold for every request:
+
+- its burst goes out on AR with the page offset and length of its request
+  (the address bits above the offset only ride along),
+- it lands in its turn, after every request accepted before it, on the port of
+  its kind, beat by beat, with the data of its own R beats in order, at its
+  tile block and beat index, key beat, or table slot and row,
+- a drained tile or key request lands as one beat with write low and last
+  high, and a drained table burst lands nothing,
+- its landing closes after exactly its beats, and the table done event comes
+  with the last burst of a table, carrying its job, and at no other landing,
+- RREADY is low exactly while the write-back holds it, so the watched beats
+  land correctly whatever the hold does, and at most one landing port is
+  active per cycle.
+
+The property alone is not inductive, because an arbitrary state can hold
+anything in the route FIFO. The harness therefore relates the read half's
+state to its own counters of requests accepted, bursts sent, beats asked for,
+beats sent and requests landed, and proves each relation as an assertion of
+its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - State
+   * - pointers in range, the count equals requests accepted less requests
+       popped, and the FIFO is not full in the cycle after a pop
+     - route FIFO
+   * - the drained count equals the drained entries, which all sit behind
+       every entry with a burst, and a descriptor read is never drained
+     - route FIFO and drained count
+   * - the AR register holds the last burst of the FIFO with its length, and
+       bursts accepted less bursts sent is one exactly while it is valid
+     - AR register
+   * - beats asked for equal the beats sent plus the rest of every burst in
+       the FIFO whose AR has gone, and at most ``8 * BURSTS`` beats are open
+     - responder counters against the FIFO
+   * - the head beat counter is zero for an empty FIFO or a drained head and
+       within the head's length
+     - head beat counter
+   * - a landing beat that does not close its request is beat ``head - 1`` of
+       the head entry, with its fields, row and data tag
+     - landing stage
+   * - the watched request sits in the FIFO at the place its sequence number
+       gives, with its fields, its burst in the AR register or its first beat
+       tag matching the beats ahead of it, and its landed beats counted; or it
+       is leaving, with its last beat in the landing stage
+     - watched request
+
+Every invariant is 1-inductive, so the proof runs by k-induction of depth 1,
+with ``BURSTS = 3`` (task ``landing``) and ``BURSTS = 4`` (task
+``landing_wide``). The read half's rules
+involve only the head of the route FIFO, its tail, the drained count and the AR
+register, so three places are enough for every order of them: a request with a
+burst at the head, a drained request behind it and a new burst arriving
+behind both, which is the case that the drained count has to stop. Two places
+are not enough for that case: a copy of the read half whose burst gate ignores
+the drained count still passes at ``BURSTS = 2``, and fails at ``BURSTS = 3``
+four cycles after reset. ``BURSTS = 3`` also exercises a pointer
+that wraps before a power of two, and ``BURSTS = 4`` one that wraps at it, as
+the built depth of 16 does. Task ``cover`` shows that a watched tile, a table
+burst marked last, a drained key tile, a drained table burst and a descriptor
+read each complete, and that a watched beat lands while the write-back holds
+RREADY low.
+
+Constant time
+~~~~~~~~~~~~~
+
+The miters follow the engine's method: two copies of a unit get the same
+public inputs and each copy its own secret inputs, RAMs hold nothing and read
+back any value per copy, both copies power up alike, the first cycle is a
+reset, and ABC's signal correspondence and then PDR prove every public output
+equal in every cycle. Reset is free after the first cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Public
+     - Secret
+   * - descriptors, table words, register traffic, every request, operation,
+       handshake, stop and response with its timing and status
+     - tile data and key words in R beats, and the contents of the tile
+       buffer, key FIFO and output buffer
+
+The whole top is composed from two miters and two units that take no secret
+input.
+
+Task ``dma`` holds two copies of ``apy_rns_dma`` at its built size. R data is
+the same in both copies except on a beat that the copy's own route FIFO
+assigns to a tile or key burst, where each copy takes its own word. The choice
+is wired, not assumed, because signal correspondence draws its candidate pairs
+from simulation, which would not keep such an assumption. Output-buffer read
+data is free per copy. The miter requires equal valids and readies on every
+AXI channel and request stream, equal WSTRB and WLAST, equal AR and AW
+addresses and attributes, control port responses (descriptor data included),
+table, data error and writes-done events, landing valids with their write,
+last, block and beat fields, table landings with their data, and output-buffer
+reads and pops. W data and the data of tile and key landings are secret and
+not compared. The landing register holds public and secret beats in the same
+bits, so the harness asserts it equal only while it holds a descriptor or
+table beat, and signal correspondence proves this with the flop pairs.
+
+Task ``mac`` holds two copies of ``apy_rns_mac`` with its lanes, the tile
+buffer, the key FIFO and the output buffer, at ``MACS = 8``. The lanes' partial
+products are free per copy, since a product is data only. Operations, landing
+events and fields, table rows and output-buffer reads and pops are shared,
+and each copy gets its own landing data. The miter requires equal operation
+ready, job done with its job, tiles and key tiles freed, RREADY hold,
+lane-busy, every read and write-back address of the tile buffer, key FIFO and
+table store, every output-buffer write row and last flag, and the output
+buffer's freed and block-valid outputs. The lanes' results reach none of
+these, so the lanes drop out of the cone of the proof, which is the result.
+
+The control unit (``apy_rns_ctrl``) and the table store take no secret input.
+The control unit's inputs are the register port, the DMA's readies,
+control port responses and events, the table store's check result and the MAC
+array's readies and events. The table store's inputs are table landings,
+checks and the MAC array's table reads. Every one of these is a public output
+of a miter above or a register input, so both units behave alike in the two
+copies, and the table rows they hand to the MAC array are public, as the
+``mac`` task takes them. The top only wires these units, the host register
+unit and the reset synchronizer together, so with the two miters every public
+output of the block depends only on public inputs.
+
+Each miter was run once against a planted fault in a copy of the RTL (RREADY
+gated by a landed data bit in the DMA, lane-busy gated by a lane result bit in
+the MAC array), and both failed as they should.
+
+The proofs leave these to simulation:
+
+- the real RAMs and partial-product arrays, which the proofs replace,
+- builds with ``MACS = 16`` and ``32``,
+- a two-copy run of the whole block, which no testbench runs yet, so the
+  composition above rests on the port review of the control unit and the
+  table store.
+
+Results
+~~~~~~~
+
+The tasks were run one or two at a time on an eight-core machine shared with
+other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof, task
+     - Result
+     - Depth
+     - Engine
+     - Time
+     - Processor time
+   * - read landing, ``landing``
+     - pass
+     - unbounded (k-induction, 1)
+     - smtbmc, Yices
+     - 25 s
+     - 25 s
+   * - read landing, ``landing_wide``
+     - pass
+     - unbounded (k-induction, 1)
+     - smtbmc, Yices
+     - 472 s
+     - 455 s
+   * - read landing, ``cover``
+     - every cover reached by step 11
+     - 24
+     - smtbmc, Yices
+     - 9 s
+     - 9 s
+   * - RNS constant time, ``dma``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 294 s
+     - 292 s
+   * - RNS constant time, ``mac``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 61 s
+     - 52 s
+
+The time of ``landing_wide`` varies with the solver's path. A run of depth 2
+ran out of its 15 minutes, while the run of depth 1 above took under 8, and
+Boolector had not finished it after 10 minutes. ABC's PDR had not decided
+it at 4 bursts in 10 minutes.
+
+The landing invariants name the route FIFO, AR register, head beat counter and
+landing stage of the read half, and the DMA miter names the route head and
+landing register, so a change to those may need the harnesses restated.
+
+The landing properties are also checked in simulation. The DMA's own checker
+(``apy_rns_dma_sva``) keeps every request in a shadow queue and checks the
+landing order, place, beat count, drained beats, RREADY rule and landed data.
+``apy_rns_formal_sva``, bound to ``apy_rns_dma_rd``, adds the rest: every
+burst on AR carries the full address and length of the next request with a
+burst, and the table done event comes exactly with the landing of a table's
+last burst, with its job. The constant-time property has no simulation
+checker yet.
