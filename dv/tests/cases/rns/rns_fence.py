@@ -30,7 +30,7 @@ def build(scenario):
     # Writer on ring 0, fenced readers on ring 1 rung once the writer is fetched
     first, second, third = chain(scenario, moduli)
     scenario.submit(0, [first])
-    scenario.poll(ring_register(0, SQ_HEAD), 2, 0xFFFF, 2000)
+    scenario.poll(ring_register(0, SQ_HEAD), 4, 0xFFFF, 2000)
     scenario.submit(1, [second, third])
     scenario.wait(0)
     scenario.wait(1)

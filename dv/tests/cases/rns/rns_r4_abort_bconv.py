@@ -20,12 +20,15 @@ def stop_round(scenario, moduli, abort, spread):
         scenario.submit(STOPPED, [job(scenario, moduli)], fate="abort", partial=True)
     else:
         failing = job(scenario, moduli)
-        tile = failing.groups[0].tile(0, 3, 2)
+        # A late tile, so that the error comes after the port has been held
+        tile = failing.groups[0].tile(0, 3, 12)
         scenario.error_range(tile, tile + 255, 2)
         scenario.submit(STOPPED, [failing])
     scenario.submit(OTHER, [job(scenario, moduli)])
     if abort:
         scenario.watch(STOPPED)
+    # Hold only once the tables are read and checked, so that data reads fill the port
+    scenario.idle(300)
     scenario.hold_port(total=16, hold_reads=True)
     if abort:
         scenario.abort(STOPPED)

@@ -26,6 +26,8 @@ def stop_round(scenario, moduli, abort, spread):
     scenario.submit(OTHER, [job(scenario, moduli)])
     if abort:
         scenario.watch(STOPPED)
+    # Hold only once the tables are read and checked, so that data reads fill the port
+    scenario.idle(300)
     scenario.hold_port(total=16, hold_reads=True)
     if abort:
         scenario.abort(STOPPED)
