@@ -609,14 +609,14 @@ other work.
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 294 s
-     - 292 s
+     - 322 s
+     - 317 s
    * - RNS constant time, ``mac``
      - pass
      - unbounded
      - ABC scorr and pdr
-     - 61 s
-     - 52 s
+     - 53 s
+     - 56 s
 
 The time of ``landing_wide`` varies with the solver's path. A run of depth 2
 ran out of its 15 minutes, while the run of depth 1 above took under 8, and
