@@ -3,3 +3,4 @@ dv/bind/apy_rns_ctrl_sva.sv
 dv/bind/apy_rns_dma_sva.sv
 dv/bind/apy_rns_mac_sva.sv
 dv/bind/apy_rns_lane_sva.sv
+dv/bind/apy_rns_formal_sva.sv

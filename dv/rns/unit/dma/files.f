@@ -8,4 +8,5 @@ rtl/apy_rns_dma_rd.sv
 rtl/apy_rns_dma_wr.sv
 rtl/apy_rns_dma.sv
 dv/bind/apy_rns_dma_sva.sv
+dv/bind/apy_rns_formal_sva.sv
 dv/rns/unit/dma/tb_rns_dma.sv
