@@ -89,6 +89,18 @@ module apy_rns_read_walk
   logic                            items_done;
   logic                            tile_wrap;
   logic                            job_done;
+  logic                            unit_done;
+
+  // Address sums
+  logic        [       STRIDE_W:0] item_step;
+  logic        [  UNIT_ADDR_W-1:0] item_next_addr;
+  logic        [  UNIT_ADDR_W-1:0] key_a_next_addr;
+  logic        [  UNIT_ADDR_W-1:0] data_base;
+  logic        [     STRIDE_W-1:0] data_step;
+  logic        [  UNIT_ADDR_W-1:0] data_next_addr;
+  logic        [  UNIT_ADDR_W-1:0] key_base;
+  logic        [     STRIDE_W-1:0] key_step;
+  logic        [  UNIT_ADDR_W-1:0] key_next_addr;
 
   assign load_job = jobs_seq_job[job_q];
   assign stopped = ctrl_dma_stop[job_q];
@@ -173,6 +185,51 @@ module apy_rns_read_walk
     end
   end
 
+  // Next item of the unit, the KSIP key's A polynomial, and the next unit:
+  // the next tile of the limb or the first tile of the next limb
+  assign unit_done = read_fire && items_done && ((op_q != OP_KSIP) || (phase_q == PHASE_KEY_A));
+  assign item_step = key_read ? key_step_q : (STRIDE_W + 1)'(data_step_q);
+  assign data_base = tile_wrap ? data_limb_addr_q : data_unit_addr_q;
+  assign data_step = tile_wrap ? data_limb_step_q : '0;
+  assign key_base  = tile_wrap ? key_limb_addr_q : key_unit_addr_q;
+  assign key_step  = tile_wrap ? key_limb_step_q : '0;
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_item_addr (
+      .x       (addr_q),
+      .y       (UNIT_ADDR_W'(item_step)),
+      .carry_in(1'b0),
+      .sum     (item_next_addr)
+  );
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_key_a_addr (
+      .x       (key_unit_addr_q),
+      .y       (UNIT_ADDR_W'(key_a_offset_q)),
+      .carry_in(1'b0),
+      .sum     (key_a_next_addr)
+  );
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_data_addr (
+      .x       (data_base),
+      .y       (UNIT_ADDR_W'(data_step)),
+      .carry_in(!tile_wrap),
+      .sum     (data_next_addr)
+  );
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_key_addr (
+      .x       (key_base),
+      .y       (UNIT_ADDR_W'(key_step)),
+      .carry_in(!tile_wrap),
+      .sum     (key_next_addr)
+  );
+
   // Job fields and address walk
   always_ff @(posedge clk) begin
     if (state_q == READ_LOAD) begin
@@ -196,24 +253,19 @@ module apy_rns_read_walk
 
     if (reserve) begin
       addr_q <= data_unit_addr_q;
-      key_a_addr_q <= key_unit_addr_q + UNIT_ADDR_W'(key_a_offset_q);
+      key_a_addr_q <= key_a_next_addr;
     end else if (read_fire) begin
       if (items_done && (phase_q == PHASE_DATA)) addr_q <= key_unit_addr_q;
       else if (items_done && (phase_q == PHASE_KEY_B)) addr_q <= key_a_addr_q;
-      else if (key_read) addr_q <= addr_q + UNIT_ADDR_W'(key_step_q);
-      else addr_q <= addr_q + UNIT_ADDR_W'(data_step_q);
+      else addr_q <= item_next_addr;
     end
 
-    // Next unit: the next tile of the limb, or the first tile of the next limb
-    if (read_fire && items_done && ((op_q != OP_KSIP) || (phase_q == PHASE_KEY_A))) begin
+    if (unit_done) begin
+      data_unit_addr_q <= data_next_addr;
+      key_unit_addr_q  <= key_next_addr;
       if (tile_wrap) begin
-        data_limb_addr_q <= data_limb_addr_q + UNIT_ADDR_W'(data_limb_step_q);
-        data_unit_addr_q <= data_limb_addr_q + UNIT_ADDR_W'(data_limb_step_q);
-        key_limb_addr_q  <= key_limb_addr_q + UNIT_ADDR_W'(key_limb_step_q);
-        key_unit_addr_q  <= key_limb_addr_q + UNIT_ADDR_W'(key_limb_step_q);
-      end else begin
-        data_unit_addr_q <= data_unit_addr_q + 1'b1;
-        key_unit_addr_q  <= key_unit_addr_q + 1'b1;
+        data_limb_addr_q <= data_next_addr;
+        key_limb_addr_q  <= key_next_addr;
       end
     end
   end

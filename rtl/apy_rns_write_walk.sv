@@ -1,5 +1,8 @@
 // Write stream of the RNS sequencer: one write request per output token, at
-// the next output tile of the job's walk, and the job's end marker
+// the next output tile of the job's walk, and the job's end marker. Requests
+// leave from a register that takes a token only while empty, which keeps the
+// token FIFO and the job table out of the DMA's issue path at one request
+// every two cycles, well above the rate of the output blocks.
 module apy_rns_write_walk
   import apy_rns_pkg::*;
   import apy_rns_ctrl_pkg::*;
@@ -30,6 +33,8 @@ module apy_rns_write_walk
   logic            [UNIT_ADDR_W-1:0] limb_addr_q;
   logic            [UNIT_ADDR_W-1:0] unit_addr_q;
   logic            [UNIT_ADDR_W-1:0] addr_q;
+  logic                              request_valid_q;
+  rns_write_req_t                    request_q;
 
   // The output group is the only one written
   /* verilator lint_off UNUSEDSIGNAL */
@@ -37,25 +42,48 @@ module apy_rns_write_walk
   /* verilator lint_on UNUSEDSIGNAL */
   rns_walk_group_t                   load_group;
   logic                              load;
+  logic                              take;
+  logic                              advance;
   logic                              write_fire;
   logic                              inner_done;
   logic                              tile_wrap;
+  logic            [UNIT_ADDR_W-1:0] step_base;
+  logic            [   STRIDE_W-1:0] step_size;
+  logic                              step_carry;
+  logic            [UNIT_ADDR_W-1:0] next_addr;
 
   assign load_job = jobs_seq_job[op_write_token.job];
   assign load_group = load_job.group[GROUP_OUT];
   assign load = op_write_token_valid && !loaded_q;
 
-  assign ctrl_dma_write_valid = op_write_token_valid && loaded_q;
-  assign write_fire = ctrl_dma_write_valid && dma_ctrl_write_ready;
-  assign write_op_token_pop = write_fire;
+  assign take = op_write_token_valid && loaded_q && !request_valid_q;
+  assign advance = take && !op_write_token.end_marker;
+  assign write_op_token_pop = take;
 
-  always_comb begin
-    ctrl_dma_write = '0;
-    ctrl_dma_write.job = op_write_token.job;
-    ctrl_dma_write.end_marker = op_write_token.end_marker;
-    ctrl_dma_write.host_addr = addr_q;
+  // Request register
+  assign ctrl_dma_write_valid = request_valid_q;
+  assign ctrl_dma_write = request_q;
+  assign write_fire = request_valid_q && dma_ctrl_write_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+      request_q       <= '0;
+    end else begin
+      if (take) begin
+        request_valid_q <= 1'b1;
+        request_q <= '{
+            job: op_write_token.job,
+            end_marker: op_write_token.end_marker,
+            host_addr: addr_q
+        };
+      end else if (write_fire) begin
+        request_valid_q <= 1'b0;
+      end
+    end
   end
 
+  // Tile and inner counters
   assign inner_done = inner_q == inner_last_q;
   assign tile_wrap  = tile_q == tiles_last_q;
 
@@ -69,14 +97,39 @@ module apy_rns_write_walk
         loaded_q <= 1'b1;
         inner_q  <= '0;
         tile_q   <= '0;
-      end else if (write_fire && op_write_token.end_marker) begin
+      end else if (take && op_write_token.end_marker) begin
         loaded_q <= 1'b0;
-      end else if (write_fire) begin
+      end else if (advance) begin
         inner_q <= inner_done ? '0 : inner_q + 1'b1;
         if (inner_done) tile_q <= tile_wrap ? '0 : tile_q + 1'b1;
       end
     end
   end
+
+  // Next address: the next inner step, the next tile of the unit, or the
+  // first tile of the next limb
+  always_comb begin
+    step_base  = addr_q;
+    step_size  = inner_step_q;
+    step_carry = 1'b0;
+    if (inner_done && tile_wrap) begin
+      step_base = limb_addr_q;
+      step_size = limb_step_q;
+    end else if (inner_done) begin
+      step_base  = unit_addr_q;
+      step_size  = '0;
+      step_carry = 1'b1;
+    end
+  end
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_next_addr (
+      .x       (step_base),
+      .y       (UNIT_ADDR_W'(step_size)),
+      .carry_in(step_carry),
+      .sum     (next_addr)
+  );
 
   // BCONV writes T limbs of one tile per unit, KSIP two polynomials of one
   // limb, LINCOMB one tile
@@ -101,17 +154,10 @@ module apy_rns_write_walk
       limb_addr_q  <= load_group.base;
       unit_addr_q  <= load_group.base;
       addr_q       <= load_group.base;
-    end else if (write_fire && !op_write_token.end_marker) begin
-      if (!inner_done) begin
-        addr_q <= addr_q + UNIT_ADDR_W'(inner_step_q);
-      end else if (tile_wrap) begin
-        limb_addr_q <= limb_addr_q + UNIT_ADDR_W'(limb_step_q);
-        unit_addr_q <= limb_addr_q + UNIT_ADDR_W'(limb_step_q);
-        addr_q      <= limb_addr_q + UNIT_ADDR_W'(limb_step_q);
-      end else begin
-        unit_addr_q <= unit_addr_q + 1'b1;
-        addr_q      <= unit_addr_q + 1'b1;
-      end
+    end else if (advance) begin
+      addr_q <= next_addr;
+      if (inner_done) unit_addr_q <= next_addr;
+      if (inner_done && tile_wrap) limb_addr_q <= next_addr;
     end
   end
 
