@@ -121,6 +121,42 @@ module apy_rns_lane_step_fv (
   assign mq_mid = MID_W'(mq_s6_q[0] >> HALF_W) + MID_W'(mq_s6_q[1]) + MID_W'(mq_s6_q[2]);
   assign t_now = sum_high_s7_q + t_word_t'(mq_carry_s7_q);
 
+  // Stage 2's tree rebuilt on the lane's own rows, one list of rows after each compressor.
+  // Lemma 0: the rows add up to the accumulator plus the product. Lemma c + 1: compressor c
+  // keeps the total of the list. Last lemma: the rebuilt tree gives the lane's two rows.
+  localparam int unsigned TREE_LEMMAS = COMPRESSORS + 2;
+
+  tree_rows_t tree_rows[COMPRESSORS+1];
+  logic [TREE_LEMMAS-1:0] tree_holds;
+
+  assign tree_rows[0] = {
+    dut.acc_old.carry_row,
+    dut.acc_old.sum_row,
+    acc_t'(dut.ab_rows_s1[3].carry_row) << WIDTH,
+    acc_t'(dut.ab_rows_s1[3].sum_row) << WIDTH,
+    acc_t'(dut.ab_rows_s1[2].carry_row) << HALF_W,
+    acc_t'(dut.ab_rows_s1[2].sum_row) << HALF_W,
+    acc_t'(dut.ab_rows_s1[1].carry_row) << HALF_W,
+    acc_t'(dut.ab_rows_s1[1].sum_row) << HALF_W,
+    acc_t'(dut.ab_rows_s1[0].carry_row),
+    acc_t'(dut.ab_rows_s1[0].sum_row)
+  };
+
+  for (genvar compressor = 0; compressor < COMPRESSORS; compressor++) begin : g_tree
+    assign tree_rows[compressor+1] = compress_at(tree_rows[compressor], compressor_row(compressor));
+    assign tree_holds[compressor+1] = (row_total(
+        tree_rows[compressor], TREE_ROWS - compressor
+    ) == row_total(
+        tree_rows[compressor+1], TREE_ROWS - compressor - 1
+    ));
+  end
+
+  assign tree_holds[0] = (row_total(
+      tree_rows[0], TREE_ROWS
+  ) == acc_t'(dut.acc_old.sum_row + dut.acc_old.carry_row) + product_now);
+  assign tree_holds[TREE_LEMMAS-1] = (dut.acc_next.sum_row == tree_rows[COMPRESSORS][0]) &&
+      (dut.acc_next.carry_row == tree_rows[COMPRESSORS][1]);
+
   always_ff @(posedge clk) begin
     checking_q <= 1'b1;
     in_valid_q <= in_valid;
@@ -178,6 +214,33 @@ module apy_rns_lane_step_fv (
         end
       end
     end
+  end
+
+  // The tree lemmas hold in any state, so their tasks check them in the first cycle, and the
+  // accumulation task assumes them all in every cycle
+  always_comb begin
+`ifdef APY_FV_TREE
+    assert (tree_holds[0]);
+    assert (tree_holds[TREE_LEMMAS-1]);
+`endif
+`ifdef APY_FV_LEVEL1
+    assert (tree_holds[1] && tree_holds[2] && tree_holds[3]);
+`endif
+`ifdef APY_FV_LEVEL2
+    assert (tree_holds[4] && tree_holds[5]);
+`endif
+`ifdef APY_FV_LEVEL3
+    assert (tree_holds[6]);
+`endif
+`ifdef APY_FV_LEVEL4
+    assert (tree_holds[7]);
+`endif
+`ifdef APY_FV_LEVEL5
+    assert (tree_holds[8]);
+`endif
+`ifdef APY_FV_ACCUMULATE
+    assume (&tree_holds);
+`endif
   end
 
   always_comb begin

@@ -18,6 +18,59 @@ package apy_rns_lane_fv_pkg;
   typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [T_W-1:0] t_word_t;
 
+  // Stage 2 sums ten rows: the product's eight, then the accumulator's sum and carry rows
+  localparam int unsigned TREE_ROWS = 10;
+  localparam int unsigned COMPRESSORS = TREE_ROWS - 2;
+
+  typedef struct packed {
+    acc_t sum_row;
+    acc_t carry_row;
+  } acc_pair_t;
+
+  typedef acc_t [TREE_ROWS-1:0] tree_rows_t;
+
+  function automatic acc_pair_t compress(input acc_t x, input acc_t y, input acc_t z);
+    acc_pair_t pair;
+    pair.sum_row   = x ^ y ^ z;
+    pair.carry_row = ((x & y) | (x & z) | (y & z)) << 1;
+    return pair;
+  endfunction
+
+  // The lane's tree as a list of rows in which each compressor in turn replaces three
+  // neighbours, at position first, by its sum and carry rows. The compressors of level 1 sit at
+  // rows 0, 2 and 4, those of level 2 at rows 0 and 2, and the last three at row 0.
+  function automatic int unsigned compressor_row(input int unsigned compressor);
+    case (compressor)
+      1, 4: return 2;
+      2: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic tree_rows_t compress_at(input tree_rows_t rows, input int unsigned first);
+    tree_rows_t next;
+    acc_pair_t  pair;
+    pair = compress(rows[first], rows[first+1], rows[first+2]);
+    next = '0;
+    for (int row = 0; row < TREE_ROWS - 1; row++) begin
+      if (row < first) next[row] = rows[row];
+      else if (row == first) next[row] = pair.sum_row;
+      else if (row == first + 1) next[row] = pair.carry_row;
+      else next[row] = rows[row+1];
+    end
+    return next;
+  endfunction
+
+  // Sum of the first count rows, added one at a time from row 0
+  function automatic acc_t row_total(input tree_rows_t rows, input int unsigned count);
+    acc_t total;
+    total = rows[0];
+    for (int row = 1; row < TREE_ROWS; row++) begin
+      if (row < count) total = total + rows[row];
+    end
+    return total;
+  endfunction
+
   // Product of two words as the sum of its half-word partial products, which is the product
   // by distributivity. The proofs state every product this way, because the solvers did not
   // decide the equivalence of a whole-word product with the lane's partial products in time.
