@@ -421,10 +421,137 @@ the same jobs and key requests and different random secrets.
 Apiary-RNS
 ----------
 
-Two properties of the RNS block are proved: the DMA lands every read beat
-exactly once, where its request said and in request order, and the block runs
-in constant time. The harnesses are in ``dv/formal/rns/dma_landing`` and
-``dv/formal/rns/ct``. Every task holds for all time from reset.
+Three properties of the RNS block are proved: the lane gives the
+specification's result for any data and key words, the DMA lands every read
+beat exactly once, where its request said and in request order, and the block
+runs in constant time. The harnesses are in ``dv/formal/rns/lane_reduce``,
+``dv/formal/rns/dma_landing`` and ``dv/formal/rns/ct``. The lane's tasks hold
+in every state, and the other tasks for all time from reset.
+
+Lane arithmetic
+~~~~~~~~~~~~~~~
+
+``apy_rns_lane`` is proved with ``WIDTH = 12`` and two coefficient groups, so
+its accumulator is 28 bits wide (``2 * WIDTH + 4``) and it has the same
+Montgomery step and six masked subtractions as the 32-bit build. The proof has
+two halves. The stage tasks show that the pipeline computes, stage by stage, a
+one-cycle description of its algorithm (``algorithm`` in the proof's package).
+The algorithm tasks show that this description gives the specification's
+result for every accumulated V, and so for any data and key words.
+
+Each stage task starts the lane in a free state, checks nothing in the first
+cycle, and checks in the second that every stage register that was written
+holds its step applied to what the stage before it held a cycle earlier.
+Because the state is free, this covers every state the lane can reach, and
+chained along the pipeline the steps give the description. Rows that a
+partial-product array wrote are assumed in the first cycle to add up within
+their word, and the high sum of stage 7 to stay below ``2^16 + 2^12``, which
+the tasks of the stages that wrote them show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Stages
+     - Checked in the second cycle
+   * - ``front``
+     - 1
+     - the four partial products of ``a * b``, each as two rows whose sum is
+       the half-word product, and the term's group, first and last flags
+   * - ``accumulate``
+     - 2
+     - the accumulator of the term's group holds, as the sum of its two
+       rows, its old sum (zero on a first term) plus the product's eight
+       rows, a last term sends that sum on as V with the p and p' of its
+       cycle, and stage 2 is valid exactly after a last term
+   * - ``middle``
+     - 3 to 6
+     - V split into its low word and high part, the partial products of
+       ``m = V * p' mod 2^WIDTH``, m itself and the partial products of
+       ``m * p``
+   * - ``back``
+     - 7 to 13
+     - the carry out of the low words of ``m * p``, the high sum, t, each
+       masked subtraction, and the result with its valid
+
+Stage 2 adds the product's eight rows and the accumulator's two in a tree of
+eight 3:2 compressors. Given the tree and the plain sum at once, Bitwuzla did
+not decide their equality in 300 s, so ``accumulate`` takes the tree's
+arithmetic from six lemma tasks. Their harness rebuilds the tree on the lane's
+own rows as a list of rows after each compressor, where a compressor replaces
+three neighbouring rows by its sum and carry rows. Level 1 does this at rows
+0, 2 and 4, level 2 at rows 0 and 2, and the last three compressors at row 0. The total of a list is its rows added one at a time
+from row 0, mod ``2^28``. Every lemma holds in any state with every input
+free, so one cycle proves it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Lemma
+   * - ``tree``
+     - the first list totals the accumulator's two rows plus the product's
+       eight, and the rebuilt tree ends in exactly the lane's two output
+       rows, bit for bit
+   * - ``level1``
+     - each of the three compressors of level 1 keeps the total of the list
+   * - ``level2``
+     - each of the two compressors of level 2 keeps the total
+   * - ``level3``, ``level4``, ``level5``
+     - the compressor of that level keeps the total
+
+``accumulate`` assumes every lemma in every cycle. The lane's output rows are
+then the last list, whose total equals that of the first list through the
+eight compressor lemmas, which is the accumulator plus the product. Each step
+is a small identity that a solver proves in seconds. The split holds only as
+a whole. ``accumulate`` alone passes for a lane whose tree is wrong, because
+it assumes the lemmas, so stage 2 is proved only when all seven tasks pass. The
+rebuilt tree follows the lane's placement of compressors, so a lane with a
+different tree fails ``tree`` until the placement in the proof's package
+(``compressor_row``) is changed with it.
+
+The algorithm tasks take the description alone, for every odd p from 3 to
+``2^11 - 1`` with ``p * p' = -1 mod 2^12`` and every V of 28 bits. They write
+every product as the sum of its half-word partial products, because the
+solvers did not decide a whole-word product against the lane's partial
+products in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Assumes
+     - Shows
+   * - ``cancel``
+     - nothing
+     - ``V + m p`` is a multiple of ``2^WIDTH``
+   * - ``defined``
+     - ``cancel``
+     - the description's m and result are those of the specification's
+       reduction (``reduce`` in the package)
+   * - ``bound``
+     - V at most 32 products of a word and a value below p
+     - t is below ``33 p``
+   * - ``range``
+     - ``bound``
+     - the result is below p
+   * - ``congruent``
+     - ``cancel`` and ``bound``
+     - ``t * 2^WIDTH = V + m p`` and ``result + j p = t``, where j counts the
+       multiples of p taken off t
+
+With ``m - j 2^WIDTH`` as the witness, ``congruent`` gives
+``result * 2^WIDTH = V (mod p)``, and with ``range`` the result is
+``V * 2^-WIDTH mod p``. We show the congruence by this identity because the
+solvers did not decide it as a remainder within ten minutes.
+
+Three planted faults were each run once in a copy of the RTL. A level 4
+compressor fed the sum row of level 2 in place of its carry row, and a carry
+row missing one of its three majority terms, both fail ``tree``. A first term
+that does not clear the accumulator fails ``accumulate``.
+
+The 32-bit build is checked in simulation only, by the lane's unit test
+(``make unit``) and the block tests.
 
 Read landing
 ~~~~~~~~~~~~
@@ -587,6 +714,96 @@ other work.
      - Engine
      - Time
      - Processor time
+   * - RNS lane, ``front``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 6 s
+     - 6 s
+   * - RNS lane, ``middle``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 16 s
+     - 15 s
+   * - RNS lane, ``back``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 7 s
+     - 7 s
+   * - RNS lane, ``tree``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 5 s
+     - 4 s
+   * - RNS lane, ``level1``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 8 s
+     - 8 s
+   * - RNS lane, ``level2``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 6 s
+     - 5 s
+   * - RNS lane, ``level3``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``level4``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``level5``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``accumulate``
+     - pass
+     - 2
+     - smtbmc, Bitwuzla
+     - 16 s
+     - 16 s
+   * - RNS lane, ``cancel``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 25 s
+     - 25 s
+   * - RNS lane, ``defined``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 14 s
+     - 13 s
+   * - RNS lane, ``congruent``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 25 s
+     - 25 s
+   * - RNS lane, ``bound``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 1 s
+     - 1 s
+   * - RNS lane, ``range``
+     - pass
+     - 1
+     - smtbmc, Yices
+     - 1 s
+     - 1 s
    * - read landing, ``landing``
      - pass
      - unbounded (k-induction, 1)
