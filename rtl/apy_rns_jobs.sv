@@ -507,14 +507,26 @@ module apy_rns_jobs
   logic         [COMPL_COUNT_W-1:0] compl_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic         [     CYCLES_W-1:0] head_cycles;
+
   assign complete = valid_q[head_q] && finished[head_q] && compl_ready;
+
+  // Cycles since the head job started, as the count plus the start's complement and one
+  apy_csel_add #(
+      .WIDTH(CYCLES_W)
+  ) u_head_cycles (
+      .x       (cycle_q),
+      .y       (~start_q[head_q]),
+      .carry_in(1'b1),
+      .sum     (head_cycles)
+  );
 
   always_comb begin
     compl_entry = '0;
     compl_entry.ring = job_q[head_q].ring;
     compl_entry.job_tag = job_q[head_q].job_tag;
     compl_entry.status = status_q[head_q];
-    compl_entry.cycles = started_q[head_q] ? cycle_q - start_q[head_q] : '0;
+    compl_entry.cycles = started_q[head_q] ? head_cycles : '0;
   end
 
   apy_fifo #(
