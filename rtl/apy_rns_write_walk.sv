@@ -47,10 +47,10 @@ module apy_rns_write_walk
   logic                              write_fire;
   logic                              inner_done;
   logic                              tile_wrap;
-  logic            [UNIT_ADDR_W-1:0] step_base;
-  logic            [   STRIDE_W-1:0] step_size;
-  logic                              step_carry;
-  logic            [UNIT_ADDR_W-1:0] next_addr;
+  logic            [UNIT_ADDR_W-1:0] inner_next_addr;
+  logic            [UNIT_ADDR_W-1:0] tile_next_addr;
+  logic            [UNIT_ADDR_W-1:0] limb_next_addr;
+  logic            [UNIT_ADDR_W-1:0] unit_next_addr;
 
   assign load_job = jobs_seq_job[op_write_token.job];
   assign load_group = load_job.group[GROUP_OUT];
@@ -107,29 +107,37 @@ module apy_rns_write_walk
   end
 
   // Next address: the next inner step, the next tile of the unit, or the
-  // first tile of the next limb
-  always_comb begin
-    step_base  = addr_q;
-    step_size  = inner_step_q;
-    step_carry = 1'b0;
-    if (inner_done && tile_wrap) begin
-      step_base = limb_addr_q;
-      step_size = limb_step_q;
-    end else if (inner_done) begin
-      step_base  = unit_addr_q;
-      step_size  = '0;
-      step_carry = 1'b1;
-    end
-  end
+  // first tile of the next limb. The three sums run from registers, and only
+  // the result is selected, because the counter compares fan out too far to
+  // steer the adder's inputs.
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_inner_addr (
+      .x       (addr_q),
+      .y       (UNIT_ADDR_W'(inner_step_q)),
+      .carry_in(1'b0),
+      .sum     (inner_next_addr)
+  );
 
   apy_csel_add #(
       .WIDTH(UNIT_ADDR_W)
-  ) u_next_addr (
-      .x       (step_base),
-      .y       (UNIT_ADDR_W'(step_size)),
-      .carry_in(step_carry),
-      .sum     (next_addr)
+  ) u_tile_addr (
+      .x       (unit_addr_q),
+      .y       ('0),
+      .carry_in(1'b1),
+      .sum     (tile_next_addr)
   );
+
+  apy_csel_add #(
+      .WIDTH(UNIT_ADDR_W)
+  ) u_limb_addr (
+      .x       (limb_addr_q),
+      .y       (UNIT_ADDR_W'(limb_step_q)),
+      .carry_in(1'b0),
+      .sum     (limb_next_addr)
+  );
+
+  assign unit_next_addr = tile_wrap ? limb_next_addr : tile_next_addr;
 
   // BCONV writes T limbs of one tile per unit, KSIP two polynomials of one
   // limb, LINCOMB one tile
@@ -155,9 +163,9 @@ module apy_rns_write_walk
       unit_addr_q  <= load_group.base;
       addr_q       <= load_group.base;
     end else if (advance) begin
-      addr_q <= next_addr;
-      if (inner_done) unit_addr_q <= next_addr;
-      if (inner_done && tile_wrap) limb_addr_q <= next_addr;
+      addr_q <= inner_done ? unit_next_addr : inner_next_addr;
+      if (inner_done) unit_addr_q <= unit_next_addr;
+      if (inner_done && tile_wrap) limb_addr_q <= limb_next_addr;
     end
   end
 
