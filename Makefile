@@ -16,7 +16,12 @@ SIMULATORS  ?= sim,verilator
 LINT_BUILDS ?= 8:4 1:2 2:2 4:8 16:4
 ELAB_BUILDS ?= 8:4 1:2
 
+# RNS pipeline builds by MACS, the default first
+RNS_LINT_BUILDS ?= 16 8 32
+RNS_ELAB_BUILDS ?= 16 8
+
 UNIT_TESTS  := lane agen keybank fifo_ram
+RNS_UNIT_TESTS := lane table mac dma ctrl
 
 # Verilator runs the top-level tests of builds up to this many cores
 VERILATOR_MAX_CORES ?= 16
@@ -41,6 +46,7 @@ include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
 .PHONY: all lint lint-builds test elab model mutants pnr equiv gate mutants-draw unit top model-test vectors venv clean perf ct-compare top-random
+.PHONY: rns-vectors rns-top rns-top-random rns-perf rns-test
 
 all: lint test elab
 
@@ -60,6 +66,11 @@ lint:
 	    -GCORES=$$cores -GLANES=$$lanes || exit 1; \
 	  slang --quiet -f rtl/apy.f --top apy_top -G CORES=$$cores -G LANES=$$lanes || exit 1; \
 	done
+	@for macs in $(RNS_LINT_BUILDS); do \
+	  echo "lint apy_rns_top MACS=$$macs"; \
+	  verilator --lint-only -Wall dv/lint/rns.vlt -f rtl/rns.f --top-module apy_rns_top -GMACS=$$macs || exit 1; \
+	  slang --quiet -f rtl/rns.f --top apy_rns_top -G MACS=$$macs || exit 1; \
+	done
 
 # The lint builds, for CI to run them side by side
 lint-builds:
@@ -72,28 +83,40 @@ elab:
 	  echo "elab CORES=$$cores LANES=$$lanes"; \
 	  $(call elab_run,apy_top,rtl/apy.f,-G CORES=$$cores -G LANES=$$lanes) || exit 1; \
 	done
+	@for macs in $(RNS_ELAB_BUILDS); do \
+	  echo "elab apy_rns_top MACS=$$macs"; \
+	  $(call elab_run,apy_rns_top,rtl/rns.f,-G MACS=$$macs) || exit 1; \
+	done
 
-test: model-test unit top top-random perf
+test: model-test unit top top-random perf rns-test
 
 model-test: venv
 	$(PY) dv/model/test_model.py
 
+# One unit testbench in both simulators: $(call unit_run,FOLDER,TOP,NAME)
+define unit_run
+	  echo "unit $(3) (simulator)"; \
+	  $(call sim_run,-f $(1)/files.f,$(2),$(SEED),,) > $(BUILD)/unit/$(3).sim.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$(3).sim.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$(3).sim.log || { echo "no PASS line"; exit 1; }; \
+	  echo "unit $(3) (verilator)"; \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
+	    -MAKEFLAGS "$(VERILATOR_COMPILER_FLAGS)" -f $(1)/files.f --top-module $(2) \
+	    -Mdir $(BUILD)/unit/$(3).obj \
+	    > $(BUILD)/unit/$(3).build.log 2>&1 || { tail -20 $(BUILD)/unit/$(3).build.log; exit 1; }; \
+	  $(BUILD)/unit/$(3).obj/V$(2) +verilator+coverage+file+$(BUILD)/unit/$(3).coverage.dat \
+	    > $(BUILD)/unit/$(3).verilator.log 2>&1 \
+	    || { tail -20 $(BUILD)/unit/$(3).verilator.log; exit 1; }; \
+	  grep -q PASS $(BUILD)/unit/$(3).verilator.log || { echo "no PASS line"; exit 1; }
+endef
+
 unit:
 	@mkdir -p $(BUILD)/unit
 	@for unit in $(UNIT_TESTS); do \
-	  echo "unit $$unit (simulator)"; \
-	  $(call sim_run,-f dv/unit/$$unit/files.f,tb_$$unit,$(SEED),,) > $(BUILD)/unit/$$unit.sim.log 2>&1 \
-	    || { tail -20 $(BUILD)/unit/$$unit.sim.log; exit 1; }; \
-	  grep -q PASS $(BUILD)/unit/$$unit.sim.log || { echo "no PASS line"; exit 1; }; \
-	  echo "unit $$unit (verilator)"; \
-	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --coverage-line --coverage-user \
-	    -MAKEFLAGS "$(VERILATOR_COMPILER_FLAGS)" -f dv/unit/$$unit/files.f --top-module tb_$$unit \
-	    -Mdir $(BUILD)/unit/$$unit.obj \
-	    > $(BUILD)/unit/$$unit.build.log 2>&1 || { tail -20 $(BUILD)/unit/$$unit.build.log; exit 1; }; \
-	  $(BUILD)/unit/$$unit.obj/Vtb_$$unit +verilator+coverage+file+$(BUILD)/unit/$$unit.coverage.dat \
-	    > $(BUILD)/unit/$$unit.verilator.log 2>&1 \
-	    || { tail -20 $(BUILD)/unit/$$unit.verilator.log; exit 1; }; \
-	  grep -q PASS $(BUILD)/unit/$$unit.verilator.log || { echo "no PASS line"; exit 1; }; \
+	$(call unit_run,dv/unit/$$unit,tb_$$unit,$$unit); \
+	done
+	@for unit in $(RNS_UNIT_TESTS); do \
+	$(call unit_run,dv/rns/unit/$$unit,tb_rns_$$unit,rns_$$unit); \
 	done
 
 top-random: vectors
@@ -139,9 +162,42 @@ model:
 mutants-draw:
 	dv/mutants/draw.sh
 
-mutants: vectors
+mutants: vectors rns-vectors
 	$(PY) dv/mutants/run.py --table dv/mutants/table.tsv --build $(BUILD)/mutants --vectors $(VECTORS) \
+	  --rns-vectors $(RNS_VECTORS) \
 	  --sim "$(SIM_TEMPLATE)" --sim-lint "$(SIM_LINT_TEMPLATE)" --jobs $(JOBS)
+
+# RNS pipeline: its vectors, top-level tests in both simulators, runs from a
+# random initial state and the figures
+RNS_VECTORS     := $(BUILD)/rns_vectors
+RNS_TESTS       ?= all
+RNS_BIND        ?= dv/rns_tb/bind.f
+RNS_COVER       ?=
+RNS_RANDOM_INIT_TESTS ?= rns_smoke,rns_bconv_smoke,rns_ksip_smoke,rns_reset_mid_job
+
+RNS_RUN = $(PY) dv/run_top.py --block rns --vectors $(RNS_VECTORS) --rtl rtl/rns.f \
+  --bind "$(RNS_BIND)" --tb dv/rns_tb/tb.f --sim "$(SIM_TEMPLATE)" --jobs $(JOBS)
+
+$(RNS_VECTORS)/.done: $(VECTOR_SOURCES) $(VENV)/.done
+	rm -rf $(RNS_VECTORS)
+	$(PY) dv/model/gen_vectors.py --block rns --out $(RNS_VECTORS) --test all
+	touch $@
+
+rns-vectors: $(RNS_VECTORS)/.done
+
+rns-top: rns-vectors
+	$(RNS_RUN) --build $(BUILD)/rns_top --simulators $(SIMULATORS) --tests $(RNS_TESTS) \
+	  --coverage --cover "$(RNS_COVER)" --compare --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)"
+
+rns-top-random: rns-vectors
+	$(RNS_RUN) --build $(BUILD)/rns_top_random --simulators sim --tests $(RNS_RANDOM_INIT_TESTS) \
+	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_rns_top)"
+
+# The figures read the simulator's logs of rns-top
+rns-perf: rns-top
+	$(PY) dv/rns_perf_report.py --build $(BUILD)/rns_top --out $(BUILD)/rns_top/results.txt
+
+rns-test: rns-top rns-top-random rns-perf
 
 clean:
 	rm -rf $(BUILD)

@@ -501,3 +501,438 @@ key checker follows each access of a bank to its response and requires zeros
 from a read whose access missed. The constant-time checker compares the public
 outputs of two copies of a core and a key bank, which ``tb_core_ct`` runs with
 the same jobs and key requests and different random secrets.
+
+Apiary-RNS
+----------
+
+Three properties of the RNS block are proved: the lane gives the
+specification's result for any data and key words, the DMA lands every read
+beat exactly once, where its request said and in request order, and the block
+runs in constant time. The harnesses are in ``dv/formal/rns/lane_reduce``,
+``dv/formal/rns/dma_landing`` and ``dv/formal/rns/ct``. The lane's tasks hold
+in every state, and the other tasks for all time from reset.
+
+Lane arithmetic
+~~~~~~~~~~~~~~~
+
+``apy_rns_lane`` is proved with ``WIDTH = 12`` and two coefficient groups, so
+its accumulator is 28 bits wide (``2 * WIDTH + 4``) and it has the same
+Montgomery step and six masked subtractions as the 32-bit build. The proof has
+two halves. The stage tasks show that the pipeline computes, stage by stage, a
+one-cycle description of its algorithm (``algorithm`` in the proof's package).
+The algorithm tasks show that this description gives the specification's
+result for every accumulated V, and so for any data and key words.
+
+Each stage task starts the lane in a free state, checks nothing in the first
+cycle, and checks in the second that every stage register that was written
+holds its step applied to what the stage before it held a cycle earlier.
+Because the state is free, this covers every state the lane can reach, and
+chained along the pipeline the steps give the description. Rows that a
+partial-product array wrote are assumed in the first cycle to add up within
+their word, and the high sum of stage 7 to stay below ``2^16 + 2^12``, which
+the tasks of the stages that wrote them show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Stages
+     - Checked in the second cycle
+   * - ``front``
+     - 1
+     - the four partial products of ``a * b``, each as two rows whose sum is
+       the half-word product, and the term's group, first and last flags
+   * - ``accumulate``
+     - 2
+     - the accumulator of the term's group holds, as the sum of its two
+       rows, its old sum (zero on a first term) plus the product's eight
+       rows, a last term sends that sum on as V with the p and p' of its
+       cycle, and stage 2 is valid exactly after a last term
+   * - ``middle``
+     - 3 to 6
+     - V split into its low word and high part, the partial products of
+       ``m = V * p' mod 2^WIDTH``, m itself and the partial products of
+       ``m * p``
+   * - ``back``
+     - 7 to 13
+     - the carry out of the low words of ``m * p``, the high sum, t, each
+       masked subtraction, and the result with its valid
+
+Stage 2 adds the product's eight rows and the accumulator's two in a tree of
+eight 3:2 compressors. Given the tree and the plain sum at once, Bitwuzla did
+not decide their equality in 300 s, so ``accumulate`` takes the tree's
+arithmetic from six lemma tasks. Their harness rebuilds the tree on the lane's
+own rows as a list of rows after each compressor, where a compressor replaces
+three neighbouring rows by its sum and carry rows. Level 1 does this at rows
+0, 2 and 4, level 2 at rows 0 and 2, and the last three compressors at row 0. The total of a list is its rows added one at a time
+from row 0, mod ``2^28``. Every lemma holds in any state with every input
+free, so one cycle proves it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Lemma
+   * - ``tree``
+     - the first list totals the accumulator's two rows plus the product's
+       eight, and the rebuilt tree ends in exactly the lane's two output
+       rows, bit for bit
+   * - ``level1``
+     - each of the three compressors of level 1 keeps the total of the list
+   * - ``level2``
+     - each of the two compressors of level 2 keeps the total
+   * - ``level3``, ``level4``, ``level5``
+     - the compressor of that level keeps the total
+
+``accumulate`` assumes every lemma in every cycle. The lane's output rows are
+then the last list, whose total equals that of the first list through the
+eight compressor lemmas, which is the accumulator plus the product. Each step
+is a small identity that a solver proves in seconds. The split holds only as
+a whole. ``accumulate`` alone passes for a lane whose tree is wrong, because
+it assumes the lemmas, so stage 2 is proved only when all seven tasks pass. The
+rebuilt tree follows the lane's placement of compressors, so a lane with a
+different tree fails ``tree`` until the placement in the proof's package
+(``compressor_row``) is changed with it.
+
+The algorithm tasks take the description alone, for every odd p from 3 to
+``2^11 - 1`` with ``p * p' = -1 mod 2^12`` and every V of 28 bits. They write
+every product as the sum of its half-word partial products, because the
+solvers did not decide a whole-word product against the lane's partial
+products in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Assumes
+     - Shows
+   * - ``cancel``
+     - nothing
+     - ``V + m p`` is a multiple of ``2^WIDTH``
+   * - ``defined``
+     - ``cancel``
+     - the description's m and result are those of the specification's
+       reduction (``reduce`` in the package)
+   * - ``bound``
+     - V at most 32 products of a word and a value below p
+     - t is below ``33 p``
+   * - ``range``
+     - ``bound``
+     - the result is below p
+   * - ``congruent``
+     - ``cancel`` and ``bound``
+     - ``t * 2^WIDTH = V + m p`` and ``result + j p = t``, where j counts the
+       multiples of p taken off t
+
+With ``m - j 2^WIDTH`` as the witness, ``congruent`` gives
+``result * 2^WIDTH = V (mod p)``, and with ``range`` the result is
+``V * 2^-WIDTH mod p``. We show the congruence by this identity because the
+solvers did not decide it as a remainder within ten minutes.
+
+Three planted faults were each run once in a copy of the RTL. A level 4
+compressor fed the sum row of level 2 in place of its carry row, and a carry
+row missing one of its three majority terms, both fail ``tree``. A first term
+that does not clear the accumulator fails ``accumulate``.
+
+The 32-bit build is checked in simulation only, by the lane's unit test
+(``make unit``) and the block tests.
+
+Read landing
+~~~~~~~~~~~~
+
+The harness drives the read half of the DMA (``apy_rns_dma_rd``) with free
+descriptor reads, table bursts, tile and key requests and job stops, and free
+AR, R and RREADY-hold timing. A responder sends R beats only for bursts whose
+AR has gone, in order, and tags every beat with its count, so the landed data
+names the beat it came from. One request, chosen freely when it is accepted,
+is watched. We prove the following for it, and because the choice is free,
+they hold for every request:
+
+- its burst goes out on AR with the page offset and length of its request
+  (the address bits above the offset only ride along),
+- it lands in its turn, after every request accepted before it, on the port of
+  its kind, beat by beat, with the data of its own R beats in order, at its
+  tile block and beat index, key beat, or table slot and row,
+- a drained tile or key request lands as one beat with write low and last
+  high, and a drained table burst lands nothing,
+- its landing closes after exactly its beats, and the table done event comes
+  with the last burst of a table, carrying its job, and at no other landing,
+- RREADY is low exactly while the write-back holds it, so the watched beats
+  land correctly whatever the hold does, and at most one landing port is
+  active per cycle.
+
+The property alone is not inductive, because an arbitrary state can hold
+anything in the route FIFO. The harness therefore relates the read half's
+state to its own counters of requests accepted, bursts sent, beats asked for,
+beats sent and requests landed, and proves each relation as an assertion of
+its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - State
+   * - pointers in range, the count equals requests accepted less requests
+       popped, and the FIFO is not full in the cycle after a pop
+     - route FIFO
+   * - the drained count equals the drained entries, which all sit behind
+       every entry with a burst, and a descriptor read is never drained
+     - route FIFO and drained count
+   * - the AR register holds the last burst of the FIFO with its length, and
+       bursts accepted less bursts sent is one exactly while it is valid
+     - AR register
+   * - beats asked for equal the beats sent plus the rest of every burst in
+       the FIFO whose AR has gone, and at most ``8 * BURSTS`` beats are open
+     - responder counters against the FIFO
+   * - the head beat counter is zero for an empty FIFO or a drained head and
+       within the head's length
+     - head beat counter
+   * - a landing beat that does not close its request is beat ``head - 1`` of
+       the head entry, with its fields, row and data tag
+     - landing stage
+   * - the watched request sits in the FIFO at the place its sequence number
+       gives, with its fields, its burst in the AR register or its first beat
+       tag matching the beats ahead of it, and its landed beats counted; or it
+       is leaving, with its last beat in the landing stage
+     - watched request
+
+Every invariant is 1-inductive, so the proof runs by k-induction of depth 1,
+with ``BURSTS = 3`` (task ``landing``) and ``BURSTS = 4`` (task
+``landing_wide``). The read half's rules
+involve only the head of the route FIFO, its tail, the drained count and the AR
+register, so three places are enough for every order of them: a request with a
+burst at the head, a drained request behind it and a new burst arriving
+behind both, which is the case that the drained count has to stop. Two places
+are not enough for that case: a copy of the read half whose burst gate ignores
+the drained count still passes at ``BURSTS = 2``, and fails at ``BURSTS = 3``
+four cycles after reset. ``BURSTS = 3`` also exercises a pointer
+that wraps before a power of two, and ``BURSTS = 4`` one that wraps at it, as
+the built depth of 16 does. Task ``cover`` shows that a watched tile, a table
+burst marked last, a drained key tile, a drained table burst and a descriptor
+read each complete, and that a watched beat lands while the write-back holds
+RREADY low.
+
+Constant time
+~~~~~~~~~~~~~
+
+The miters follow the engine's method: two copies of a unit get the same
+public inputs and each copy its own secret inputs, RAMs hold nothing and read
+back any value per copy, both copies power up alike, the first cycle is a
+reset, and ABC's signal correspondence and then PDR prove every public output
+equal in every cycle. Reset is free after the first cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Public
+     - Secret
+   * - descriptors, table words, register traffic, every request, operation,
+       handshake, stop and response with its timing and status
+     - tile data and key words in R beats, and the contents of the tile
+       buffer, key FIFO and output buffer
+
+The whole top is composed from two miters and two units that take no secret
+input.
+
+Task ``dma`` holds two copies of ``apy_rns_dma`` at its built size. R data is
+the same in both copies except on a beat that the copy's own route FIFO
+assigns to a tile or key burst, where each copy takes its own word. The choice
+is wired, not assumed, because signal correspondence draws its candidate pairs
+from simulation, which would not keep such an assumption. Output-buffer read
+data is free per copy. The miter requires equal valids and readies on every
+AXI channel and request stream, equal WSTRB and WLAST, equal AR and AW
+addresses and attributes, control port responses (descriptor data included),
+table, data error and writes-done events, landing valids with their write,
+last, block and beat fields, table landings with their data, and output-buffer
+reads and pops. W data and the data of tile and key landings are secret and
+not compared. The landing register holds public and secret beats in the same
+bits, so the harness asserts it equal only while it holds a descriptor or
+table beat, and signal correspondence proves this with the flop pairs.
+
+Task ``mac`` holds two copies of ``apy_rns_mac`` with its lanes, the tile
+buffer, the key FIFO and the output buffer, at ``MACS = 8``. The lanes' partial
+products are free per copy, since a product is data only. Operations, landing
+events and fields, table rows and output-buffer reads and pops are shared,
+and each copy gets its own landing data. The miter requires equal operation
+ready, job done with its job, tiles and key tiles freed, RREADY hold,
+lane-busy, every read and write-back address of the tile buffer, key FIFO and
+table store, every output-buffer write row and last flag, and the output
+buffer's freed and block-valid outputs. The lanes' results reach none of
+these, so the lanes drop out of the cone of the proof, which is the result.
+
+The control unit (``apy_rns_ctrl``) and the table store take no secret input.
+The control unit's inputs are the register port, the DMA's readies,
+control port responses and events, the table store's check result and the MAC
+array's readies and events. The table store's inputs are table landings,
+checks and the MAC array's table reads. Every one of these is a public output
+of a miter above or a register input, so both units behave alike in the two
+copies, and the table rows they hand to the MAC array are public, as the
+``mac`` task takes them. The top only wires these units, the host register
+unit and the reset synchronizer together, so with the two miters every public
+output of the block depends only on public inputs.
+
+Each miter was run once against a planted fault in a copy of the RTL (RREADY
+gated by a landed data bit in the DMA, lane-busy gated by a lane result bit in
+the MAC array), and both failed as they should.
+
+The proofs leave these to simulation:
+
+- the real RAMs and partial-product arrays, which the proofs replace,
+- builds with ``MACS = 16`` and ``32``,
+- a two-copy run of the whole block, which no testbench runs yet, so the
+  composition above rests on the port review of the control unit and the
+  table store.
+
+Results
+~~~~~~~
+
+The tasks were run one or two at a time on an eight-core machine shared with
+other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof, task
+     - Result
+     - Depth
+     - Engine
+     - Time
+     - Processor time
+   * - RNS lane, ``front``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 6 s
+     - 6 s
+   * - RNS lane, ``middle``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 16 s
+     - 15 s
+   * - RNS lane, ``back``
+     - pass
+     - 2
+     - smtbmc, Yices
+     - 7 s
+     - 7 s
+   * - RNS lane, ``tree``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 5 s
+     - 4 s
+   * - RNS lane, ``level1``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 8 s
+     - 8 s
+   * - RNS lane, ``level2``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 6 s
+     - 5 s
+   * - RNS lane, ``level3``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``level4``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``level5``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 2 s
+     - 2 s
+   * - RNS lane, ``accumulate``
+     - pass
+     - 2
+     - smtbmc, Bitwuzla
+     - 16 s
+     - 16 s
+   * - RNS lane, ``cancel``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 25 s
+     - 25 s
+   * - RNS lane, ``defined``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 14 s
+     - 13 s
+   * - RNS lane, ``congruent``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 25 s
+     - 25 s
+   * - RNS lane, ``bound``
+     - pass
+     - 1
+     - smtbmc, Bitwuzla
+     - 1 s
+     - 1 s
+   * - RNS lane, ``range``
+     - pass
+     - 1
+     - smtbmc, Yices
+     - 1 s
+     - 1 s
+   * - read landing, ``landing``
+     - pass
+     - unbounded (k-induction, 1)
+     - smtbmc, Yices
+     - 25 s
+     - 25 s
+   * - read landing, ``landing_wide``
+     - pass
+     - unbounded (k-induction, 1)
+     - smtbmc, Yices
+     - 472 s
+     - 455 s
+   * - read landing, ``cover``
+     - every cover reached by step 11
+     - 24
+     - smtbmc, Yices
+     - 9 s
+     - 9 s
+   * - RNS constant time, ``dma``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 322 s
+     - 317 s
+   * - RNS constant time, ``mac``
+     - pass
+     - unbounded
+     - ABC scorr and pdr
+     - 53 s
+     - 56 s
+
+The time of ``landing_wide`` varies with the solver's path. A run of depth 2
+ran out of its 15 minutes, while the run of depth 1 above took under 8, and
+Boolector had not finished it after 10 minutes. ABC's PDR had not decided
+it at 4 bursts in 10 minutes.
+
+The landing invariants name the route FIFO, AR register, head beat counter and
+landing stage of the read half, and the DMA miter names the route head and
+landing register, so a change to those may need the harnesses restated.
+
+The landing properties are also checked in simulation. The DMA's own checker
+(``apy_rns_dma_sva``) keeps every request in a shadow queue and checks the
+landing order, place, beat count, drained beats, RREADY rule and landed data.
+``apy_rns_formal_sva``, bound to ``apy_rns_dma_rd``, adds the rest: every
+burst on AR carries the full address and length of the next request with a
+burst, and the table done event comes exactly with the landing of a table's
+last burst, with its job. The constant-time property has no simulation
+checker yet.

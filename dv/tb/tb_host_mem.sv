@@ -107,6 +107,11 @@ module tb_host_mem (
   int unsigned stall_pct;
   int unsigned stall_left[3];
 
+  // Read latency of the test's own, in place of the profile's
+  bit read_latency_set = 1'b0;
+  int unsigned read_latency_min;
+  int unsigned read_latency_max;
+
   // Gather rounds: bursts up to released_serial may be answered
   int unsigned released_serial;
   int unsigned gather_idle;
@@ -372,6 +377,43 @@ module tb_host_mem (
     return random.range(latency_min, latency_max);
   endfunction
 
+  function automatic void set_read_latency(input int unsigned low, input int unsigned high);
+    read_latency_set = 1'b1;
+    read_latency_min = low;
+    read_latency_max = high;
+  endfunction
+
+  // A burst due at cycle d shows its first beat in cycle d + 1, so a test's
+  // latency counts from AR to that beat
+  function automatic int unsigned read_due_latency();
+    int unsigned cycles;
+    if (!read_latency_set) begin
+      return latency();
+    end
+    cycles = random.range(read_latency_min, read_latency_max);
+    return cycles == 0 ? 0 : cycles - 1;
+  endfunction
+
+  // AXI keeps the responses of one ID in request order, so only the oldest
+  // burst of each ID may answer
+  function automatic bit oldest_read_of_id(input int unsigned index);
+    for (int i = 0; i < int'(index); i++) begin
+      if (reads[i].id == reads[index].id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit oldest_response_of_id(input int unsigned index);
+    for (int i = 0; i < int'(index); i++) begin
+      if (responses[i].id == responses[index].id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit ready_now(input int channel, input int unsigned chance);
     if (stall_left[channel] != 0) begin
       stall_left[channel]--;
@@ -406,18 +448,20 @@ module tb_host_mem (
       end
       writes[0].received++;
       if (writes[0].received == writes[0].beats) begin
-        responses.push_back('{serial: writes[0].serial, id: writes[0].id,
-                            address: writes[0].address, beats: writes[0].beats,
-                            resp: writes[0].resp, due: local_cycle + 64'(latency()),
-                            pinned: writes[0].pinned, parked: parked_completion(
-                            writes[0].address)});
+        responses.push_back(
+            '{serial: writes[0].serial, id: writes[0].id, address: writes[0].address,
+            beats: writes[0].beats, resp: writes[0].resp, due: local_cycle + 64'(latency()),
+            pinned: writes[0].pinned, parked: parked_completion(writes[0].address)});
         if (fixed_latency(writes[0].address, writes[0].beats) >= 0) begin
-          responses[responses.size()-1].due = local_cycle + 64'(fixed_latency(
-              writes[0].address, writes[0].beats));
+          responses[responses.size()-1].due = local_cycle +
+              64'(fixed_latency(writes[0].address, writes[0].beats));
         end
         if (responses[responses.size()-1].parked) begin
-          note($sformatf("host memory: response of completion write ID %0d at 0x%016x parked",
-                         writes[0].id, writes[0].address));
+          note($sformatf(
+               "host memory: response of completion write ID %0d at 0x%016x parked",
+               writes[0].id,
+               writes[0].address
+               ));
         end
         void'(writes.pop_front());
       end
@@ -430,7 +474,11 @@ module tb_host_mem (
     logic [63:0] address;
     logic [1:0] resp;
     for (int i = 0; i < reads.size(); i++) begin
-      if (reads[i].due <= local_cycle && released(reads[i].serial) && !reads[i].pinned) begin
+      if (reads[i].due <= local_cycle && released(
+              reads[i].serial
+          ) && !reads[i].pinned && oldest_read_of_id(
+              i
+          )) begin
         ready.push_back(i);
       end
     end
@@ -457,7 +505,9 @@ module tb_host_mem (
     for (int i = 0; i < responses.size(); i++) begin
       if (responses[i].due <= local_cycle && released(
               responses[i].serial
-          ) && !responses[i].pinned && !responses[i].parked) begin
+          ) && !responses[i].pinned && !responses[i].parked && oldest_response_of_id(
+              i
+          )) begin
         ready.push_back(i);
       end
     end
@@ -806,8 +856,10 @@ module tb_host_mem (
 
   function automatic void park(input int unsigned ring, input bit on);
     park_ring[ring] = on;
-    note($sformatf("host memory: completion responses of ring %0d %s", ring,
-                   on ? "parked" : "no longer parked"));
+    note(
+        $sformatf(
+        "host memory: completion responses of ring %0d %s", ring, on ? "parked" : "no longer parked"
+        ));
     if (!on) begin
       foreach (responses[i]) begin
         if (responses[i].parked && completion_ring(responses[i].address) == int'(ring)) begin
@@ -826,13 +878,13 @@ module tb_host_mem (
       if (responses[i].parked && responses[i].address == address) begin
         responses[i].parked = 1'b0;
         responses[i].due = local_cycle;
-        note($sformatf("host memory: parked response of ID %0d at 0x%016x let go",
-                       responses[i].id, address));
+        note($sformatf(
+             "host memory: parked response of ID %0d at 0x%016x let go", responses[i].id, address));
         return;
       end
     end
-    fail($sformatf("no parked completion response of ring %0d entry %0d at 0x%016x", ring, slot,
-                   address));
+    fail($sformatf(
+         "no parked completion response of ring %0d entry %0d at 0x%016x", ring, slot, address));
   endfunction
 
   // Fixed latency of the first delay range a burst touches, or -1
@@ -857,8 +909,8 @@ module tb_host_mem (
     delay_low.push_back(low);
     delay_high.push_back(high);
     delay_cycles.push_back(cycles);
-    note($sformatf("host memory: bursts at 0x%016x to 0x%016x answered after %0d cycles", low,
-                   high, cycles));
+    note($sformatf(
+         "host memory: bursts at 0x%016x to 0x%016x answered after %0d cycles", low, high, cycles));
   endfunction
 
   // Script requests
@@ -868,11 +920,11 @@ module tb_host_mem (
                                input int unsigned value3 = 0, input int unsigned value4 = 0,
                                input logic [63:0] low = '0, input logic [63:0] high = '0);
     request_t entry;
-    entry.kind = kind;
+    entry.kind  = kind;
     entry.cycle = cycle_count;
     entry.value = '{value0, value1, value2, value3, value4};
-    entry.low = low;
-    entry.high = high;
+    entry.low   = low;
+    entry.high  = high;
     requests.push_back(entry);
   endfunction
 
@@ -1021,10 +1073,11 @@ module tb_host_mem (
         ar_presented_at_abort = 1'b0;
         gather_idle = 0;
         reads.push_back('{serial: next_serial, id: m_axi_arid, address: m_axi_araddr,
-                        beats: int'(m_axi_arlen) + 1, sent: 0, due: local_cycle + 64'(latency()),
-                        pinned: 1'b0});
+                        beats: int'(m_axi_arlen) + 1, sent: 0,
+                        due: local_cycle + 64'(read_due_latency()), pinned: 1'b0});
         if (fixed_latency(m_axi_araddr, int'(m_axi_arlen) + 1) >= 0) begin
-          reads[reads.size()-1].due = local_cycle + 64'(fixed_latency(m_axi_araddr, int'(m_axi_arlen) + 1));
+          reads[reads.size()-1].due = local_cycle +
+              64'(fixed_latency(m_axi_araddr, int'(m_axi_arlen) + 1));
         end
         next_serial++;
       end
