@@ -187,7 +187,8 @@ rns-vectors: $(RNS_VECTORS)/.done
 
 rns-top: rns-vectors
 	$(RNS_RUN) --build $(BUILD)/rns_top --simulators $(SIMULATORS) --tests $(RNS_TESTS) \
-	  --coverage --cover "$(RNS_COVER)" --compare --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)"
+	  --coverage --cover "$(RNS_COVER)" --compare \
+  --verilator-make-flags "$(VERILATOR_COMPILER_FLAGS)$(if $(VERILATOR_BUILD_JOBS), -j$(VERILATOR_BUILD_JOBS))"
 
 rns-top-random: rns-vectors
 	$(RNS_RUN) --build $(BUILD)/rns_top_random --simulators sim --tests $(RNS_RANDOM_INIT_TESTS) \

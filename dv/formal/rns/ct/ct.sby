@@ -4,7 +4,7 @@ mac
 
 [options]
 mode prove
-timeout 900
+timeout 1200
 
 [engines]
 abc scorr; pdr

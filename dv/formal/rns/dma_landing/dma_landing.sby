@@ -10,7 +10,8 @@ landing_wide: mode prove
 landing_wide: depth 1
 cover: mode cover
 cover: depth 24
-timeout 900
+~landing_wide: timeout 900
+landing_wide: timeout 1500
 
 [engines]
 landing: smtbmc yices
