@@ -240,8 +240,9 @@ RNS testbench, with outputs checked against the model.
        without a write burst, and it ends once its last operation has
        retired and its issued writes are answered.
      - ``rns_r4_abort_bconv``, ``rns_r4_abort_ksip`` and
-       ``rns_r4_abort_lincomb`` (abort, then a read error, each with 16 read
-       bursts held), each followed by another ring's job checked in full
+       ``rns_r4_abort_lincomb`` (an abort with 16 read bursts held, a read
+       error, and an abort again), each followed by another ring's job
+       checked in full
    * - KSIP, p = 3, D = 1, data and key word both 2^32 - 1: six masked
        subtractions cover t < 64p only, so the lane returns 0xFFFFFF42 where
        the formula gives 0.

@@ -853,18 +853,17 @@ was low for 1,024 cycles, exactly 4S for each of the 64 units.
 Results
 ~~~~~~~
 
-In the simulator 30 of the 35 tests pass, and so do the four runs from a
-random initial state. The five that fail are listed in
-``dv/known_failures.txt``. ``rns_bus_error`` fails on the block:
-after the error response of a data write, a W beat that was already presented
-without being accepted changed its ``WSTRB`` to zero, which the shared AXI
-checker refuses. ``rns_fence`` and the three ``rns_r4_abort`` tests fail on
-their register scripts (see the list for the reasons).
+Every one of the 35 tests passes in the simulator and in Verilator, and so do
+the four runs from a random initial state. Five tests first failed and were
+mended: ``rns_bus_error`` found that a W beat already shown could change its
+strobes after a write error (the DMA now holds a beat's strobes until it is
+taken) and that the stores' checker refused the beats of a stopped job's burst
+that write nothing. ``rns_fence`` and the three ``rns_r4_abort`` tests failed
+on their register scripts: the fence case polled for the wrong fetch count,
+and the R4 cases held the port before the jobs' tables were read, so no data
+read could issue. They now hold it once the tables are in, and the BCONV read
+error falls on a late tile.
 
-``make rns-test`` gives the same verdicts in Verilator, and the 30
-tests that pass in both simulators end on the same cycle with the same
-manager-port trace. The coverage of those Verilator runs (the 30 passing
-tests write coverage data) over the RNS pipeline's RTL and the shared units
-it uses is 97.4% of lines and 95.1% of branches, with no exclusion. That
-figure was read from the data of ``make rns-top`` alone. ``make coverage``
-merges it with the engine's runs and was not run for this section.
+The tests that run in both simulators end on the same cycle with the same
+manager-port trace. Their line and branch coverage is part of
+``make coverage``.
