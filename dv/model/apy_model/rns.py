@@ -375,7 +375,10 @@ class RnsCore:
             for beat in range(address - address % ROW_BYTES, address + length, ROW_BYTES):
                 self.hostmem.tracker.reads.add(beat & ADDRESS_MASK)
 
-    def run(self, d, context=None):
+    def run(self, d, context=None, past_error=0):
+        # The ring model passes the engine's count of instructions issued
+        # past a failing load, which a job of this block has no use for
+        del context, past_error
         outcome = JobOutcome()
         rows = table_rows(d.op, d.terms, d.limbs)
         table_bytes = ROW_BYTES * rows
