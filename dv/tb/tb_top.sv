@@ -360,6 +360,9 @@ module tb_top;
   // sequencer in the same cycle, which some tests must show
   logic [CORES-1:0] fault_meet;
 
+`ifdef APY_RNS_MACS
+  assign fault_meet = '0;
+`else
   for (genvar core = 0; core < CORES; core++) begin : g_meet
     assign fault_meet[core] = u_dut.g_core[core].u_core.u_seq.key_seq_done_valid &&
         u_dut.g_core[core].u_core.u_seq.key_seq_done.fault_line_valid &&
@@ -369,6 +372,7 @@ module tb_top;
         (u_dut.g_core[core].u_core.u_seq.key_seq_done.job_id ==
          u_dut.g_core[core].u_core.u_seq.mover_seq_notice.job_id);
   end
+`endif
 
   int unsigned meet_count = 0;
   int unsigned meet_base = 0;
