@@ -23,7 +23,7 @@ if len(hits) != 1:
 lines[hits[0]] = new
 open(target, "w").write("\n".join(lines))
 PY
-cp "dv/mutants/equiv/$id.eqy" "$work/"
+cp dv/mutants/equiv/"$id".* "$work/"
 cd "$work" && eqy -f "$id.eqy" > eqy.log 2>&1 || { tail -5 eqy.log; exit 1; }
 grep -q "DONE (PASS" eqy.log || { echo "not proved"; exit 1; }
 echo "$id proved equivalent"
