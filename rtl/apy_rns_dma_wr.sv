@@ -155,6 +155,7 @@ module apy_rns_dma_wr
   logic    [$clog2(MARKERS+1)-1:0] marker_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            marker_done;
+  logic    [            SEQ_W-1:0] marker_ahead;
   logic    [             JOBS-1:0] job_error_q;
   logic                            ctl_done_q;
   logic                            ctl_error_q;
@@ -375,7 +376,11 @@ module apy_rns_dma_wr
 
   // The answered count runs a cycle ahead of the error flags, so the registered error of
   // the last B is added here
-  assign marker_done = marker_head_valid && (answered_q == marker_head.seq);
+  // Two markers of one count can stand back to back, and an answer in the cycle
+  // the first completes moves the count past the second, so a marker is done
+  // once the answers have reached its count, not only when they equal it
+  assign marker_ahead = marker_head.seq - answered_q;
+  assign marker_done = marker_head_valid && ((marker_ahead == '0) || marker_ahead[SEQ_W-1]);
   assign dma_ctrl_writes_done_valid = marker_done;
   assign dma_ctrl_writes_done.job = marker_head.job;
   assign dma_ctrl_writes_done.error = job_error_q[marker_head.job] ||
