@@ -1,6 +1,11 @@
 # Apiary-NTT
 
-Apiary-NTT is a lattice-cryptography offload engine in SystemVerilog. Host
+This repository holds the Apiary family of lattice-cryptography blocks in
+SystemVerilog: the NTT engine, described first, and Apiary-RNS, the RNS
+base-conversion and key-switching pipeline (section *Apiary-RNS* below). Each
+block has its own top, ports and register header and is usable alone.
+
+Apiary-NTT is a lattice-cryptography offload engine. Host
 software queues jobs in rings in its own memory, and the block runs each job on
 one of its cores: a short program of negacyclic number-theoretic transforms
 (64 to 4,096 points, any odd modulus below 2^31), pointwise arithmetic and
@@ -58,20 +63,25 @@ The behaviour at the ports and registers is specified in
 
 ## Building and testing
 
-The test command is `make test`. `.ci/run` installs what the checks need,
-runs `make lint`, `make test`, `make formal`, `make elab` and `make mutants`
-side by side with a log each in `build/ci`, and then `make coverage`.
+The test command is `make test`, for both blocks. `.ci/run` installs what
+the checks need and runs lint, test, formal, elab, mutants and coverage as a
+list of steps, each with its processor count, never using more processors than
+the machine has, with a log each in `build/ci`. The parts of `make test`
+(`model-test`, `unit`, `top`, `top-random`, `ct-compare`, `perf`, `rns-top`,
+`rns-top-random` and `rns-perf`) run there as steps of their own, so that they
+share the machine with the proofs and planted faults.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | the reference model's own checks, the unit tests, and every top-level test in the simulator and in Verilator at every build the tests use (one to sixteen cores); a test whose two runs end on different cycles or differ on the manager port fails |
+| `make lint` | Verilator `-Wall` and slang on each shipped build of both blocks |
+| `make test` | the reference model's own checks, the unit tests, and every top-level test of both blocks in the simulator and in Verilator at every build the tests use (one to sixteen cores, MACS = 8 to 32); a test whose two runs end on different cycles or differ on the manager port fails |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover-point coverage of the Verilator runs of `make test` |
 | `make formal` | the SymbiYosys proofs and the constant-time miter in simulation |
 | `make mutants` | planted faults from `dv/mutants/table.tsv`, each run against its test |
 | `make model` | the Murphi models of the network and key bank (outside CI) |
 | `make synth` | synthesis and timing of the default build at the ASAP7 slow corner (outside CI) |
+| `make synth-rns` | the same for Apiary-RNS at MACS = 16 (outside CI) |
 | `make pnr` | synthesis, layout and the equivalence proof of every block in `syn/blocks.mk`, then their table (outside CI, see [doc/layout.rst](doc/layout.rst)) |
 | `make equiv` | the equivalence proofs of the routed netlists that `make pnr` left (outside CI) |
 | `make gate` | the synthesized netlist of CORES = 1, LANES = 2 runs `job_n64`, and leaves reset from unknown state with every control output known (outside CI) |
@@ -100,7 +110,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
 | lines and branches of the RTL covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.7% of lines, 98.7% of branches, 31 of 31 cover points | `make coverage` |
-| proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 17 of 17 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter by signal correspondence, the multiplier complete at depth 10, the others unbounded | `make formal` |
+| proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 19 of 19 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter composed from the compute-pipeline, twiddle-store, mover and key-bank miters by signal correspondence, the multiplier's pipeline by induction over its stages, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
@@ -187,20 +197,157 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- `make formal` takes about 20 minutes, nearly all of it the core's
-  constant-time proof, which is one process, and it sets the length of CI
-  (22 to 29 minutes on the eight-processor machine). The key-isolation cover starts
-  after the reset sweep, while the proofs themselves start from reset.
+- The longest proof of the engine, the mover's constant-time task, took
+  343 s, about a third of its 1,200 s limit, the closest of any proof to
+  that margin. The core's constant-time proof assumes at the core what the
+  compute pipeline, twiddle store and mover tasks prove, which holds because
+  none of the three has a path from an input to an output within one cycle;
+  that was checked once and is not checked in CI (see the formal notes). The
+  key-isolation cover starts after the reset sweep, while the proofs
+  themselves start from reset.
 - The simulators were once seen to differ by a few cycles at eight cores on
   a seed that was not recorded. It did not recur at the tests' own seeds or
   at 15 others. Two testbench races on host-memory controls were fixed, and
   `make test` now fails any test on which the simulators disagree.
-- Untested cases: a key fault and a DMA fault reaching the sequencer in the
-  same cycle (the order between them is decided by instruction index, and no
-  test makes them meet), and a host that consumes a completion entry before
-  its write response has arrived (the untimed model cannot). The checkers'
-  extra cover property of a descriptor-read choice meeting a drop in the same
-  cycle is not hit.
+- `fault_meet` makes a KLOAD's key fault meet an HSTORE's SLVERR and a
+  KEYSTORE's key fault in one cycle, but not an HLOAD's bus error: both
+  land in the scratchpad through the mover in turns, and their notices came
+  an odd number of cycles apart. A key instruction ahead of a DMA
+  instruction in program order cannot meet it at one core, because issue
+  is in order.
 - The testbench's check that an aborted job's completion waits for its bursts
   is kept per ring, so `ctl_abort` arms it only in rounds where the aborted
   ring holds one job.
+
+## Apiary-RNS
+
+Apiary-RNS is the RNS base-conversion and key-switching pipeline of the
+family, a block of its own (top `apy_rns_top`) with its own register port,
+AXI4 manager port and interrupt, usable without the engine. It runs the
+residue-number-system steps of a hybrid key switch for homomorphic
+encryption on operands in host memory: fast base conversion (BCONV) for ModUp
+and ModDown, the inner product with the key-switching key (KSIP), and the
+subtract-and-scale of ModDown and rescale (LINCOMB). Its host port follows
+the engine's programming model, so one driver serves both.
+
+```
+        AXI4-Lite                                      AXI4 256-bit manager
+            |                                                   |
+   +--------v--------+  descriptors, completions  +-------------v------------+
+   | host registers  |<-------------------------->|  DMA: reads, one ID,     |
+   | control: rings, |--- table reads ----------->|  writes, one ID, 16 each |
+   | jobs, sequencer |--- data reads ------------>+--+-------+-------+----^--+
+   |                 |--- write requests -------->   |tables |tiles  |keys| output
+   +--------+--------+                     +--------v-+ +----v---+ +-v----+ | blocks
+            |  block operations            | table    | | tile   | | key  | |
+            +----------------------------->| store    | | buffer | | FIFO | |
+                                           +----+-----+ +---+----+ +--+---+ |
+                                                |           |         |     |
+                                           +----v-----------v---------v--+  |
+                                           | MAC array (MACS lanes),     |--+
+                                           | output buffer               |
+                                           +-----------------------------+
+```
+
+### Features
+
+- MACS = 8, 16 (default) or 32 multiply-accumulate lanes, one clock, one
+  active-low reset.
+- BCONV with S = 1 to 32 source and T = 1 to 64 target limbs, KSIP with
+  D = 1 to 16 digits, LINCOMB with one or two operands, E = 1 to 64 limbs,
+  N any multiple of 64 from 64 to 65,536; every result the specification's
+  Montgomery sum of products for any data and key words.
+- Constant tables checked before any data access (moduli, p', constants),
+  two table slots so that the next job's table loads while a job runs.
+- Three decoupled streams of reads, block operations and writes; every read
+  issued into reserved landing space, up to 16 read and 16 write bursts in
+  flight, lanes that never stall.
+- Eight rings with the engine's registers, ring rules, phase bits, abort and
+  interrupt; completions in job order; FENCE between jobs; clean stops on
+  abort and bus errors.
+
+The behaviour at the ports is specified in
+[doc/rns_interface.rst](doc/rns_interface.rst), the design is explained in
+[doc/rns_architecture.rst](doc/rns_architecture.rst), and the C register
+header is [sw/apy_rns_regs.h](sw/apy_rns_regs.h).
+
+### Measured results
+
+Figures at MACS = 16. `make test` writes them to `build/rns_top/results.txt`;
+a figure's window runs from the job's first data R beat to its last data B
+response.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| BCONV lane utilization (cycles in which the lanes take a term), N = 4,096, S = 4, T = 8 | at least 85% | 98.5% | `make test` (`rns_fig_bconv`) |
+| KSIP read-channel occupancy (cycles with an R beat), N = 4,096, D = 3, E = 8 | at least 85% | 99.8% | `make test` (`rns_fig_ksip`) |
+| LINCOMB read-channel occupancy, N = 4,096, E = 8, two operands | at least 85% | 99.3% | `make test` (`rns_fig_lincomb`) |
+| lane utilization over 16 back-to-back BCONV jobs, N = 1,024, S = 4, T = 8, three tables in rotation | at least 85% | 99.5% | `make test` (`rns_fig_bconv_stream`) |
+| KSIP and LINCOMB read-channel occupancy at a read latency of 200 cycles | reported beside | 61.1% and 60.4%; sixteen bursts of eight beats cover at most 128 of the 200 cycles | `make test` (`rns_fig_ksip_lat200`, `rns_fig_lincomb_lat200`) |
+| RREADY held low, BCONV N = 4,096, S = 4 | at most 4S cycles a unit | 1,024 cycles over 64 units, exactly 4S a unit | `make test` (`rns_fig_bconv`) |
+COVERAGE_ROW
+| proofs: read landing of the DMA, constant time, the lane's reducer at 12 bits | pass; a bounded proof states its depth | 20 of 20 tasks pass with no bound: the read landing by k-induction at three and four bursts in flight, the DMA and MAC-array miters (the latter at MACS = 8 with the lanes and stores) by signal correspondence, the lane's stages from any state and its reducer for every accumulated V up to the 32-term bound | `make formal` |
+| planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 22 killed, 3 proved equivalent (`dv/mutants/equivalent.txt`), 4 left the table because they do not build, 1 neither killed nor proved (M50, known issues) | `make mutants` |
+
+Synthesis of MACS = 16 at 400 MHz at the ASAP7 slow corner (`make synth-rns`)
+gives 318,639 cells (49,782 registers) besides the register-file macros of the table store, tile
+buffer, key FIFO and output buffer. Every unit meets the clock, and the
+estimate of the whole with layout wires meets it with 367 ps to spare. A lane
+takes 13 cycles from its last term to its result, and a result is in the tile
+buffer or output buffer 16 cycles after its operands are read.
+
+| unit | cells | worst slack (ps) |
+|---|---|---|
+| control (rings, jobs, sequencer) | 29,334 | +149 |
+| MAC array with its lanes | 260,243 | +412 |
+| table store | 4,900 | +531 |
+| tile buffer | 1,148 | +860 |
+| key FIFO | 575 | +1,372 |
+| output buffer | 353 | +1,784 |
+| DMA | 16,299 | +295 |
+| host registers | 5,769 | +974 |
+
+### Known issues
+
+- No layout of the RNS pipeline has been run (`make pnr` covers the engine's
+  blocks only), and its synthesized netlist has not been run in simulation or
+  proved equal to its RTL. Its narrowest paths in the estimate of the whole
+  are the DMA's request readies into the control unit (about 57 ps) and the
+  ring engine's control-port command (about 2 ps).
+- Constant time of the RNS pipeline rests on two miters, the DMA and the MAC
+  array with its lanes and stores (the latter at MACS = 8 only), and on a
+  reading of the port lists of the control unit and table store, which take
+  no secret input. There is no two-copy simulation of the whole block like
+  the engine's `tb_core_ct`.
+- The lane proofs are at a width of 12 bits, and they take each product as
+  the sum of its half-word partial products. The 32-bit lane is checked in
+  simulation only (its unit testbench and the full-width property of its
+  checker).
+- The RNS tests have no cover points of their own; their coverage is the line
+  and branch coverage of the Verilator runs.
+- KSIP at D = 16 needs all 16 key tiles of the key FIFO for the first
+  operation's b tiles, so the a tiles are read only as the b tiles are freed,
+  which leaves gaps on the read channel (not a target case).
+- Each lane carries its own copy of the modulus through eleven stages and of
+  p' through two, about 6,600 flops at MACS = 16, where one shared pipeline
+  would do.
+- One lane cycle per job is lost when an end marker reaches the operation
+  queue in the last cycle of a two-cycle operation (MACS = 32, K = 1).
+- The testbench's checks at the ports are coarser than the specification in
+  three places: once any job has stopped, a zero-strobe beat is taken from any
+  job; the RREADY budget is checked over a whole test, not per unit; table
+  bursts are not told apart from data reads. The model takes every write of
+  an aborted job, of a job cut by reset, and of a job after a read error
+  (back to its first unit) as optional.
+- Planted fault M50 (a parameter default of the lane that gives the same
+  value at every built MACS) is neither caught nor proved equivalent: eqy
+  over the whole lane did not finish. It stands in `dv/known_failures.txt`,
+  because the two waivers the table allows are taken by the engine.
+- Two end markers of one write count could stand back to back, and a write
+  answer in the cycle the first completed left the second waiting until the
+  count wrapped, which would hang a job. This was found by reading the DMA
+  while proving a planted fault, and is mended (a marker is done once the
+  answers reach its count), but no test has made the two meet.
+- The read-error round of `rns_r4_abort_bconv` puts the failing tile late in
+  the job, after the port has been held, so the failing burst is not one of
+  the sixteen held.
