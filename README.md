@@ -285,7 +285,7 @@ response.
 | lane utilization over 16 back-to-back BCONV jobs, N = 1,024, S = 4, T = 8, three tables in rotation | at least 85% | 99.5% | `make test` (`rns_fig_bconv_stream`) |
 | KSIP and LINCOMB read-channel occupancy at a read latency of 200 cycles | reported beside | 61.1% and 60.4%; sixteen bursts of eight beats cover at most 128 of the 200 cycles | `make test` (`rns_fig_ksip_lat200`, `rns_fig_lincomb_lat200`) |
 | RREADY held low, BCONV N = 4,096, S = 4 | at most 4S cycles a unit | 1,024 cycles over 64 units, exactly 4S a unit | `make test` (`rns_fig_bconv`) |
-COVERAGE_ROW
+| lines and branches of the RNS RTL and the shared units it uses, covered by the Verilator runs of the RNS top-level tests | at least 90% each | 97.4% of lines, 95.1% of branches, no exclusion (read from the coverage data of `make rns-top` alone; `make coverage` counts them with the engine's) | `make rns-top` |
 | proofs: read landing of the DMA, constant time, the lane's reducer at 12 bits | pass; a bounded proof states its depth | 20 of 20 tasks pass with no bound: the read landing by k-induction at three and four bursts in flight, the DMA and MAC-array miters (the latter at MACS = 8 with the lanes and stores) by signal correspondence, the lane's stages from any state and its reducer for every accumulated V up to the 32-term bound | `make formal` |
 | planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 22 killed, 3 proved equivalent (`dv/mutants/equivalent.txt`), 4 left the table because they do not build, 1 neither killed nor proved (M50, known issues) | `make mutants` |
 
