@@ -322,6 +322,13 @@ within a third of its limit. Processor times on this machine vary with the
 work beside them. The ``cancel`` task, whose proof did not change, took 12 s
 in an earlier run and 33 s on the day of this one.
 
+In the run of ``.ci/run`` on a clean clone that included the RNS proofs
+(section *Apiary-RNS*), ``make formal`` took 1,482 s on two processors beside
+the other steps of CI. The task closest to its limit there was the RNS
+read-landing task ``landing_wide``, 741 s of wall time (475 s of processor
+time) of its 1,500 s limit, so by wall time it does not keep the margin of a
+third that the other tasks keep.
+
 .. list-table::
    :header-rows: 1
 

@@ -82,9 +82,12 @@ the list, which puts the longest first, so the processors in use never exceed
 what ``nproc`` reports. Test runs as its parts (``make top``, ``top-random``,
 ``unit``, ``model-test`` and ``ct-compare``, then ``perf``), and lint as one
 step per shipped build, so that the short steps fill the processors around
-the long ones. ``make top`` runs half as many tests at once as there are
-processors and gets two processors more for its two Verilator builds, which
-then compile with one job each (``VERILATOR_BUILD_JOBS``). Formal runs two
+the long ones. ``make top`` runs a quarter as many tests at once as there are processors and
+gets four processors more for its two Verilator builds, which compile with
+two jobs each (``VERILATOR_BUILD_JOBS``), because the sixteen-core model took
+24 minutes to build with one job. The RNS pipeline's top-level tests run as
+``rns-top`` on four processors, its random-start runs and figures as steps of
+their own, and its lint as one step. Formal runs two
 proofs at a time, longest first (``dv/formal/proofs.txt``), and mutants two
 faults at a time. Coverage waits for ``make top`` and the unit tests. Each
 step writes its own log under ``build/ci``, the log of every failed step is
@@ -93,10 +96,13 @@ each step's result, seconds and processors, and the time of the whole run.
 Another block's checks join the run as lines of the list, and its proofs as
 lines of ``dv/formal/proofs.txt``.
 
-On the eight-processor machine, with other work beside it, ``make formal``
-took 700 s as CI runs it, two proofs at a time, and its longest proof 343 s
-(*Formal proofs*, section *Results*). The whole run with this schedule has not
-yet been timed on a quiet machine.
+A run of ``.ci/run`` on a clean clone with an empty HOME, on the
+eight-processor machine with two other processes beside it, took 49 minutes 16 seconds, of which the steps took 2,956 s. Its
+longest step was ``make top`` (2,545 s on six processors), most of it the
+engine's Verilator builds, then ``make formal`` (1,482 s on two processors,
+the RNS proofs included), the unit tests (924 s) and ``rns-top``
+(352 s on four processors). Lint took 31 to 170 s a build, mutants 85 s and elab 5 s. This is
+above the half hour aimed at (README, known issues).
 
 Top-level tests
 ---------------

@@ -109,7 +109,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,085 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
-| lines and branches of the RTL covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.7% of lines, 98.7% of branches, 31 of 31 cover points | `make coverage` |
+| lines and branches of the RTL of both blocks covered (every build the tests use), test-plan cover points | at least 90% each, every cover point | 99.4% of lines, 98.5% of branches, 32 of 32 cover points, and 13 of 13 other cover properties of the checkers | `make coverage` |
 | proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 19 of 19 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter composed from the compute-pipeline, twiddle-store, mover and key-bank miters by signal correspondence, the multiplier's pipeline by induction over its stages, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
@@ -197,9 +197,14 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
+- `.ci/run` on a clean clone with an empty HOME took 49 minutes 16 seconds on
+  the eight-processor machine, above the half hour aimed at. The engine's
+  `make top` is its longest step (2,545 s on six processors), most of it the
+  Verilator builds of its five to sixteen-core models.
 - The longest proof of the engine, the mover's constant-time task, took
-  343 s, about a third of its 1,200 s limit, the closest of any proof to
-  that margin. The core's constant-time proof assumes at the core what the
+  343 s alone, about a third of its 1,200 s limit, but 646 s of wall time
+  (421 s of processor time) in the clean-clone CI run beside the other
+  steps, past that margin. The core's constant-time proof assumes at the core what the
   compute pipeline, twiddle store and mover tasks prove, which holds because
   none of the three has a path from an input to an output within one cycle;
   that was checked once and is not checked in CI (see the formal notes). The
@@ -285,7 +290,7 @@ response.
 | lane utilization over 16 back-to-back BCONV jobs, N = 1,024, S = 4, T = 8, three tables in rotation | at least 85% | 99.5% | `make test` (`rns_fig_bconv_stream`) |
 | KSIP and LINCOMB read-channel occupancy at a read latency of 200 cycles | reported beside | 61.1% and 60.4%; sixteen bursts of eight beats cover at most 128 of the 200 cycles | `make test` (`rns_fig_ksip_lat200`, `rns_fig_lincomb_lat200`) |
 | RREADY held low, BCONV N = 4,096, S = 4 | at most 4S cycles a unit | 1,024 cycles over 64 units, exactly 4S a unit | `make test` (`rns_fig_bconv`) |
-| lines and branches of the RNS RTL and the shared units it uses, covered by the Verilator runs of the RNS top-level tests | at least 90% each | 97.4% of lines, 95.1% of branches, no exclusion (read from the coverage data of `make rns-top` alone; `make coverage` counts them with the engine's) | `make rns-top` |
+| lines and branches of the RNS RTL covered by the Verilator runs | at least 90% each | counted with the engine's in `make coverage` (99.4% and 98.5% over both blocks); every RNS file at or above 93.4% of lines and 83.3% of branches (the lane, whose lowest figures they are) | `make coverage` |
 | proofs: read landing of the DMA, constant time, the lane's reducer at 12 bits | pass; a bounded proof states its depth | 20 of 20 tasks pass with no bound: the read landing by k-induction at three and four bursts in flight, the DMA and MAC-array miters (the latter at MACS = 8 with the lanes and stores) by signal correspondence, the lane's stages from any state and its reducer for every accumulated V up to the 32-term bound | `make formal` |
 | planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 22 killed, 3 proved equivalent (`dv/mutants/equivalent.txt`), 4 left the table because they do not build, 1 neither killed nor proved (M50, known issues) | `make mutants` |
 
@@ -323,8 +328,10 @@ buffer or output buffer 16 cycles after its operands are read.
   the sum of its half-word partial products. The 32-bit lane is checked in
   simulation only (its unit testbench and the full-width property of its
   checker).
-- The RNS tests have no cover points of their own; their coverage is the line
-  and branch coverage of the Verilator runs.
+- The RNS test plan lists no cover points of its own. The cover properties
+  in the RNS checkers (tile ring and key FIFO full, stops, control-port
+  reads and writes in flight) are counted with the checkers' other cover
+  properties, and every one was hit.
 - KSIP at D = 16 needs all 16 key tiles of the key FIFO for the first
   operation's b tiles, so the a tiles are read only as the b tiles are freed,
   which leaves gaps on the read channel (not a target case).
@@ -348,6 +355,11 @@ buffer or output buffer 16 cycles after its operands are read.
   count wrapped, which would hang a job. This was found by reading the DMA
   while proving a planted fault, and is mended (a marker is done once the
   answers reach its count), but no test has made the two meet.
+- In CI the RNS read-landing task at four bursts in flight (`landing_wide`)
+  took 741 s of wall time (475 s of processor time) of its 1,500 s limit,
+  short of the margin of a third that every other proof keeps. The task at
+  three bursts, the smallest size at which every landing path occurs, took
+  22 s.
 - The read-error round of `rns_r4_abort_bconv` puts the failing tile late in
   the job, after the port has been held, so the failing burst is not one of
   the sixteen held.
