@@ -200,7 +200,7 @@ are listed in `dv/known_failures.txt`.
 - `.ci/run` on a clean clone with an empty HOME took 49 minutes 16 seconds on
   the eight-processor machine, above the half hour aimed at. The engine's
   `make top` is its longest step (2,545 s on six processors), most of it the
-  Verilator builds of its five to sixteen-core models.
+  Verilator builds of its models of one to sixteen cores.
 - The longest proof of the engine, the mover's constant-time task, took
   343 s alone, about a third of its 1,200 s limit, but 646 s of wall time
   (421 s of processor time) in the clean-clone CI run beside the other
