@@ -374,8 +374,6 @@ module apy_rns_dma_wr
       .count     (marker_count)
   );
 
-  // The answered count runs a cycle ahead of the error flags, so the registered error of
-  // the last B is added here
   // Two markers of one count can stand back to back, and an answer in the cycle
   // the first completes moves the count past the second, so a marker is done
   // once the answers have reached its count, not only when they equal it
@@ -383,6 +381,9 @@ module apy_rns_dma_wr
   assign marker_done = marker_head_valid && ((marker_ahead == '0) || marker_ahead[SEQ_W-1]);
   assign dma_ctrl_writes_done_valid = marker_done;
   assign dma_ctrl_writes_done.job = marker_head.job;
+
+  // The answered count runs a cycle ahead of the error flags, so the registered error of
+  // the last B is added here
   assign dma_ctrl_writes_done.error = job_error_q[marker_head.job] ||
       (data_error_q && (data_error_job_q == marker_head.job));
 
