@@ -111,8 +111,8 @@ latency is hidden.
 Every job that reaches its unit walk ends its operation stream and its write
 stream with an end marker. The MAC array reports a job done when the
 marker leaves the lanes, and this frees the job's table slot. The DMA reports
-a job's writes done when its marker is reached and every write before it
-has had its response.
+a job's writes done when its marker is reached, every write before it has
+had its response and no data error of the job is still to be reported.
 
 Up to four jobs are in flight, named by a two-bit job index in every request
 and operation. Two of them at most hold table slots.
@@ -190,3 +190,10 @@ job's queued requests and lands its reads as drained. Its operations run
 through the lanes as usual, and the DMA drops their output blocks without a
 write burst. The job ends once the MAC array reports it done and the DMA
 reports its writes done.
+
+SLVERR or DECERR on a data read or write stops the job in the DMA at once.
+The DMA holds that stop until ``ctrl_dma_stop`` of the job rises, and
+reports the error to the control unit as a data-error event, one job a
+cycle. Because the job's writes done waits for that event, the control unit
+raises the stop before the job can end, even when the error comes on the
+job's last write burst, and the held stop ends with its job.

@@ -114,6 +114,7 @@ module apy_rns_dma
   logic       [                 JOBS-1:0] own_stop_q;
   logic       [                 JOBS-1:0] error_hit;
   logic       [                 JOBS-1:0] error_pending_q;
+  logic       [                 JOBS-1:0] error_open;
   logic       [                 JOBS-1:0] error_report;
   logic       [                JOB_W-1:0] error_report_job;
   logic                                   rd_error_valid;
@@ -160,7 +161,8 @@ module apy_rns_dma
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stops. An error stops its job in the cycle it is reported, and the stop is held here
-  // until the control unit raises its own.
+  // until the control unit raises its own. The control unit must see the error before the
+  // job can end, so the job's writes done waits while its error is open here.
   always_comb begin
     for (int unsigned job = 0; job < JOBS; job++) begin
       error_hit[job] = (rd_error_valid && (rd_error_job == JOB_W'(job))) ||
@@ -197,6 +199,8 @@ module apy_rns_dma
       error_pending_q <= (error_pending_q & ~error_report) | error_hit;
     end
   end
+
+  assign error_open = error_pending_q | error_hit;
 
   assign dma_ctrl_data_error_valid = (error_pending_q != '0);
   assign dma_ctrl_data_error.job = error_report_job;
@@ -338,6 +342,7 @@ module apy_rns_dma
       .clk                       (clk),
       .rst_n                     (rst_n),
       .job_stopped               (job_stopped),
+      .job_error_open            (error_open),
       .ctl_wr_valid              (ctl_wr_valid),
       .ctl_wr_ready              (ctl_wr_ready),
       .ctl_wr_addr               (ctrl_dma_ctl.host_addr[63:5]),

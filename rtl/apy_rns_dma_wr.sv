@@ -2,7 +2,8 @@
 // round robin. An output block issues its AW and then streams its eight beats out of the
 // output buffer through a small W FIFO, so the burst has no gaps of its own making. B
 // responses return in issue order on ID 0 and are matched against a FIFO of issued bursts,
-// and a job's end marker waits, by burst count, until every write before it is answered.
+// and a job's end marker waits, by burst count, until every write before it is answered and
+// no data error of its job is still to be reported.
 module apy_rns_dma_wr
   import apy_pkg::*;
   import apy_rns_pkg::*;
@@ -12,6 +13,7 @@ module apy_rns_dma_wr
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic           [        JOBS-1:0] job_stopped,
+    input  logic           [        JOBS-1:0] job_error_open,
     // completion writes of the control port
     input  logic                              ctl_wr_valid,
     output logic                              ctl_wr_ready,
@@ -378,14 +380,13 @@ module apy_rns_dma_wr
   // the first completes moves the count past the second, so a marker is done
   // once the answers have reached its count, not only when they equal it
   assign marker_ahead = marker_head.seq - answered_q;
-  assign marker_done = marker_head_valid && ((marker_ahead == '0) || marker_ahead[SEQ_W-1]);
+  assign marker_done = marker_head_valid && !job_error_open[marker_head.job] &&
+      ((marker_ahead == '0) || marker_ahead[SEQ_W-1]);
   assign dma_ctrl_writes_done_valid = marker_done;
   assign dma_ctrl_writes_done.job = marker_head.job;
 
-  // The answered count runs a cycle ahead of the error flags, so the registered error of
-  // the last B is added here
-  assign dma_ctrl_writes_done.error = job_error_q[marker_head.job] ||
-      (data_error_q && (data_error_job_q == marker_head.job));
+  // A marker waits while an error of its job is open, so the flag already holds every error
+  assign dma_ctrl_writes_done.error = job_error_q[marker_head.job];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -30,6 +30,8 @@ module apy_rns_ctrl_sva
     // events
     input logic                                         dma_ctrl_table_done_valid,
     input rns_job_event_t                               dma_ctrl_table_done,
+    input logic                                         dma_ctrl_data_error_valid,
+    input rns_job_event_t                               dma_ctrl_data_error,
     input logic                                         table_ctrl_checked_valid,
     input logic                                         mac_ctrl_job_done_valid,
     input logic             [                JOB_W-1:0] mac_ctrl_job_done_job,
@@ -191,6 +193,12 @@ module apy_rns_ctrl_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_ctrl_table_done_valid |-> job_valid[dma_ctrl_table_done.job])
   else $error("table done for free job index %0d", dma_ctrl_table_done.job);
+
+  // A data error reaches its job before the job can end, so its stop is raised
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_ctrl_data_error_valid |-> job_valid[dma_ctrl_data_error.job] &&
+      job_walked[dma_ctrl_data_error.job] && !job_finished[dma_ctrl_data_error.job])
+  else $error("data error for job %0d that has ended or sent no read", dma_ctrl_data_error.job);
 
   // Completions leave in job order from the head
   assert property (@(posedge clk) disable iff (!rst_n)
