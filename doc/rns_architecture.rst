@@ -78,7 +78,8 @@ decoupled streams:
 * read requests to the DMA, one per tile, each only when its landing space is
   reserved,
 * block operations to the MAC array,
-* write requests to the DMA, one per output block.
+* write requests to the DMA, one per output block, each only once every read
+  of its unit has been answered.
 
 A block operation computes 64 results from K terms, term k reading tile block
 ``block + k`` of the ring. Its B words come from the job's table record,
@@ -107,6 +108,18 @@ A BCONV unit's second pass may read its blocks only after their first-pass
 results are back in the tile buffer. The sequencer can place the first pass
 of the next unit before the second pass of this one, so that the write-back
 latency is hidden.
+
+An output tile may overwrite the unit's own input tiles, and AXI orders a
+read before a later write only when the write waits for the read's response.
+The read walker therefore marks the last read of each unit, and the DMA
+reports ``dma_ctrl_unit_answered`` when that read's last R beat has been
+taken, or when it has drained. The write walker counts these answers and the
+units of the write stream, which follow the same walk order across jobs, and
+takes a unit's write requests only once the unit is answered. For BCONV and
+LINCOMB this costs nothing, because every output reads all of its unit's
+blocks. A KSIP unit's first output (``out0``) needs only its d and b tiles,
+so its block waits in the output buffer until the a tiles are in, while the
+lanes go on with the next operation.
 
 Every job that reaches its unit walk ends its operation stream and its write
 stream with an end marker. The MAC array reports a job done when the

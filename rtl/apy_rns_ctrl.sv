@@ -42,6 +42,7 @@ module apy_rns_ctrl
     input  rns_job_event_t                 dma_ctrl_data_error,
     input  logic                           dma_ctrl_writes_done_valid,
     input  rns_job_event_t                 dma_ctrl_writes_done,
+    input  logic                           dma_ctrl_unit_answered,
     // table store
     output logic                           ctrl_table_check_valid,
     output rns_table_check_t               ctrl_table_check,
@@ -238,15 +239,16 @@ module apy_rns_ctrl
 
   // Write stream
   apy_rns_write_walk u_write_walk (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .jobs_seq_job        (jobs_seq_job),
-      .op_write_token_valid(output_token_valid),
-      .write_op_token_pop  (output_token_pop),
-      .op_write_token      (output_token),
-      .ctrl_dma_write_valid(ctrl_dma_write_valid),
-      .dma_ctrl_write_ready(dma_ctrl_write_ready),
-      .ctrl_dma_write      (ctrl_dma_write)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .jobs_seq_job          (jobs_seq_job),
+      .op_write_token_valid  (output_token_valid),
+      .write_op_token_pop    (output_token_pop),
+      .op_write_token        (output_token),
+      .dma_ctrl_unit_answered(dma_ctrl_unit_answered),
+      .ctrl_dma_write_valid  (ctrl_dma_write_valid),
+      .dma_ctrl_write_ready  (dma_ctrl_write_ready),
+      .ctrl_dma_write        (ctrl_dma_write)
   );
 
 endmodule

@@ -74,6 +74,7 @@ module apy_rns_dma
     output rns_job_event_t                     dma_ctrl_data_error,
     output logic                               dma_ctrl_writes_done_valid,
     output rns_job_event_t                     dma_ctrl_writes_done,
+    output logic                               dma_ctrl_unit_answered,
     // landing
     output logic                               dma_tile_land_valid,
     output rns_tile_land_t                     dma_tile_land,
@@ -331,6 +332,7 @@ module apy_rns_dma
       .dma_ctrl_table_done      (dma_ctrl_table_done),
       .rd_error_valid           (rd_error_valid),
       .rd_error_job             (rd_error_job),
+      .dma_ctrl_unit_answered   (dma_ctrl_unit_answered),
       .rd_desc_valid            (rd_desc_valid),
       .rd_desc_data             (rd_desc_data),
       .rd_desc_error            (rd_desc_error),

@@ -3,7 +3,8 @@
 // request order. R data comes back in that order on ID 0, so each beat belongs to the head
 // entry, is registered and lands on its port in the next cycle. A drained entry lands as one
 // write-low beat when it reaches the head, and no burst is issued behind it until it has,
-// so its landing never meets an R beat.
+// so its landing never meets an R beat. The last read of each unit is reported once answered,
+// which lets the control unit hold the unit's writes behind it.
 module apy_rns_dma_rd
   import apy_pkg::*;
   import apy_rns_pkg::*;
@@ -55,6 +56,7 @@ module apy_rns_dma_rd
     output rns_job_event_t               dma_ctrl_table_done,
     output logic                         rd_error_valid,
     output logic            [ JOB_W-1:0] rd_error_job,
+    output logic                         dma_ctrl_unit_answered,
     // descriptor beats, in order of the descriptor reads
     output logic                         rd_desc_valid,
     output logic            [BEAT_W-1:0] rd_desc_data,
@@ -83,6 +85,7 @@ module apy_rns_dma_rd
     logic                   drained;
     logic [JOB_W-1:0]       job;
     logic [BLOCK_W-1:0]     block;
+    logic                   unit_last;
     logic                   slot;
     logic [TABLE_ROW_W-1:0] row;
     logic                   table_last;
@@ -136,6 +139,7 @@ module apy_rns_dma_rd
   logic                         land_error_s1;
   logic       [      JOB_W-1:0] land_job_s1;
   logic       [    BLOCK_W-1:0] land_block_s1;
+  logic                         land_unit_last_s1;
   logic       [            2:0] land_beat_s1;
   logic                         land_slot_s1;
   logic       [TABLE_ROW_W-1:0] land_row_s1;
@@ -201,6 +205,7 @@ module apy_rns_dma_rd
       issue_entry.drained = source_drain[SRC_DATA];
       issue_entry.job = ctrl_dma_read.job;
       issue_entry.block = ctrl_dma_read.block;
+      issue_entry.unit_last = ctrl_dma_read.unit_last;
       issue_entry.beats_minus_one = 3'(TILE_BEATS - 1);
       issue_host_beat = {ctrl_dma_read.host_addr, 3'b000};
     end
@@ -279,6 +284,7 @@ module apy_rns_dma_rd
       land_error_s1      <= 1'b0;
       land_job_s1        <= '0;
       land_block_s1      <= '0;
+      land_unit_last_s1  <= 1'b0;
       land_beat_s1       <= '0;
       land_slot_s1       <= 1'b0;
       land_row_s1        <= '0;
@@ -293,6 +299,7 @@ module apy_rns_dma_rd
         land_error_s1      <= r_fire && r_error;
         land_job_s1        <= route_head.job;
         land_block_s1      <= route_head.block;
+        land_unit_last_s1  <= route_head.unit_last;
         land_beat_s1       <= drain_fire ? '0 : head_beat_q;
         land_slot_s1       <= route_head.slot;
         land_row_s1        <= route_head.row + TABLE_ROW_W'(head_beat_q);
@@ -336,6 +343,9 @@ module apy_rns_dma_rd
   assign rd_error_valid = land_valid_s1 && land_error_s1 &&
       ((land_kind_s1 == KIND_TILE) || (land_kind_s1 == KIND_KEY));
   assign rd_error_job = land_job_s1;
+
+  // A unit is answered with the last beat of its last read, or when that read drains
+  assign dma_ctrl_unit_answered = land_done_s1 && land_unit_last_s1;
 
   // Table done once its last burst has landed or drained, with any error of its bursts
   assign dma_ctrl_table_done_valid = land_done_s1 && (land_kind_s1 == KIND_TABLE) &&

@@ -99,7 +99,7 @@ package apy_rns_pkg;
     logic [63:8]            host_addr;
   } rns_table_req_t;
 
-  // Data read, control to DMA: one tile of eight beats
+  // Data read, control to DMA: one tile of eight beats, unit_last on the last read of a unit
   typedef enum logic {
     READ_TILE = 1'b0,
     READ_KEY  = 1'b1
@@ -109,6 +109,7 @@ package apy_rns_pkg;
     logic [JOB_W-1:0]   job;
     rns_read_dest_e     dest;
     logic [BLOCK_W-1:0] block;
+    logic               unit_last;
     logic [63:8]        host_addr;
   } rns_read_req_t;
 

@@ -2,7 +2,8 @@
 // with address accumulators, reserves a unit's tile blocks before its first
 // read and each key tile before its read, and passes a token per unit and per
 // job end to the operation walker. A unit once begun is always read whole, so
-// the operations queued for it find every operand landed, drained or not.
+// the operations queued for it find every operand landed, drained or not, and
+// its last read is marked so that the DMA can tell when the unit is answered.
 module apy_rns_read_walk
   import apy_rns_pkg::*;
   import apy_rns_ctrl_pkg::*;
@@ -87,6 +88,7 @@ module apy_rns_read_walk
   logic                            read_fire;
   logic                            key_read;
   logic                            items_done;
+  logic                            unit_last;
   logic                            tile_wrap;
   logic                            job_done;
   logic                            unit_done;
@@ -125,10 +127,12 @@ module apy_rns_read_walk
     ctrl_dma_read.job = job_q;
     ctrl_dma_read.dest = key_read ? READ_KEY : READ_TILE;
     ctrl_dma_read.block = key_read ? '0 : block_q;
+    ctrl_dma_read.unit_last = unit_last;
     ctrl_dma_read.host_addr = addr_q;
   end
 
   assign items_done = item_q == items_last_q;
+  assign unit_last  = items_done && ((op_q != OP_KSIP) || (phase_q == PHASE_KEY_A));
   assign tile_wrap  = tile_q == tiles_last_q;
   assign job_done   = tile_wrap && (limb_q == limbs_last_q);
 
@@ -187,7 +191,7 @@ module apy_rns_read_walk
 
   // Next item of the unit, the KSIP key's A polynomial, and the next unit:
   // the next tile of the limb or the first tile of the next limb
-  assign unit_done = read_fire && items_done && ((op_q != OP_KSIP) || (phase_q == PHASE_KEY_A));
+  assign unit_done = read_fire && unit_last;
   assign item_step = key_read ? key_step_q : (STRIDE_W + 1)'(data_step_q);
   assign data_base = tile_wrap ? data_limb_addr_q : data_unit_addr_q;
   assign data_step = tile_wrap ? data_limb_step_q : '0;

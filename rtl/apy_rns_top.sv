@@ -115,6 +115,7 @@ module apy_rns_top
   rns_job_event_t                               dma_ctrl_data_error;
   logic                                         dma_ctrl_writes_done_valid;
   rns_job_event_t                               dma_ctrl_writes_done;
+  logic                                         dma_ctrl_unit_answered;
 
   // Control and table store
   logic                                         ctrl_table_check_valid;
@@ -269,6 +270,7 @@ module apy_rns_top
       .dma_ctrl_data_error       (dma_ctrl_data_error),
       .dma_ctrl_writes_done_valid(dma_ctrl_writes_done_valid),
       .dma_ctrl_writes_done      (dma_ctrl_writes_done),
+      .dma_ctrl_unit_answered    (dma_ctrl_unit_answered),
       .ctrl_table_check_valid    (ctrl_table_check_valid),
       .ctrl_table_check          (ctrl_table_check),
       .table_ctrl_checked_valid  (table_ctrl_checked_valid),
@@ -340,6 +342,7 @@ module apy_rns_top
       .dma_ctrl_data_error       (dma_ctrl_data_error),
       .dma_ctrl_writes_done_valid(dma_ctrl_writes_done_valid),
       .dma_ctrl_writes_done      (dma_ctrl_writes_done),
+      .dma_ctrl_unit_answered    (dma_ctrl_unit_answered),
       .dma_tile_land_valid       (dma_tile_land_valid),
       .dma_tile_land             (dma_tile_land),
       .dma_key_land_valid        (dma_key_land_valid),

@@ -2,7 +2,9 @@
 // the next output tile of the job's walk, and the job's end marker. Requests
 // leave from a register that takes a token only while empty, which keeps the
 // token FIFO and the job table out of the DMA's issue path at one request
-// every two cycles, well above the rate of the output blocks.
+// every two cycles, well above the rate of the output blocks. A unit's writes
+// are taken only once the DMA has answered every read of that unit, because an
+// output may overwrite the unit's own inputs.
 module apy_rns_write_walk
   import apy_rns_pkg::*;
   import apy_rns_ctrl_pkg::*;
@@ -15,6 +17,8 @@ module apy_rns_write_walk
     input  logic                      op_write_token_valid,
     output logic                      write_op_token_pop,
     input  rns_token_t                op_write_token,
+    // units whose reads are all answered
+    input  logic                      dma_ctrl_unit_answered,
     // write requests
     output logic                      ctrl_dma_write_valid,
     input  logic                      dma_ctrl_write_ready,
@@ -22,41 +26,50 @@ module apy_rns_write_walk
 );
 
   localparam int unsigned INNER_W = LIMBS_W;
+  // The unit being written runs at most a tile ring of units ahead of the
+  // answers and at most a tile ring and an output buffer behind them, so the
+  // difference of the two counts is read by its sign
+  localparam int unsigned UNIT_COUNT_W = $clog2(TILE_BLOCKS + OUT_BLOCKS) + 1;
 
-  logic                              loaded_q;
-  logic            [    INNER_W-1:0] inner_last_q;
-  logic            [    INNER_W-1:0] inner_q;
-  logic            [    TILES_W-1:0] tiles_last_q;
-  logic            [    TILES_W-1:0] tile_q;
-  logic            [   STRIDE_W-1:0] inner_step_q;
-  logic            [   STRIDE_W-1:0] limb_step_q;
-  logic            [UNIT_ADDR_W-1:0] limb_addr_q;
-  logic            [UNIT_ADDR_W-1:0] unit_addr_q;
-  logic            [UNIT_ADDR_W-1:0] addr_q;
-  logic                              request_valid_q;
-  rns_write_req_t                    request_q;
+  logic                               loaded_q;
+  logic            [     INNER_W-1:0] inner_last_q;
+  logic            [     INNER_W-1:0] inner_q;
+  logic            [     TILES_W-1:0] tiles_last_q;
+  logic            [     TILES_W-1:0] tile_q;
+  logic            [    STRIDE_W-1:0] inner_step_q;
+  logic            [    STRIDE_W-1:0] limb_step_q;
+  logic            [ UNIT_ADDR_W-1:0] limb_addr_q;
+  logic            [ UNIT_ADDR_W-1:0] unit_addr_q;
+  logic            [ UNIT_ADDR_W-1:0] addr_q;
+  logic                               request_valid_q;
+  rns_write_req_t                     request_q;
+  logic            [UNIT_COUNT_W-1:0] units_answered_q;
+  logic            [UNIT_COUNT_W-1:0] unit_end_q;
+  logic            [UNIT_COUNT_W-1:0] unit_margin;
+  logic                               unit_answered;
 
   // The output group is the only one written
   /* verilator lint_off UNUSEDSIGNAL */
-  rns_job_t                          load_job;
+  rns_job_t                           load_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  rns_walk_group_t                   load_group;
-  logic                              load;
-  logic                              take;
-  logic                              advance;
-  logic                              write_fire;
-  logic                              inner_done;
-  logic                              tile_wrap;
-  logic            [UNIT_ADDR_W-1:0] inner_next_addr;
-  logic            [UNIT_ADDR_W-1:0] tile_next_addr;
-  logic            [UNIT_ADDR_W-1:0] limb_next_addr;
-  logic            [UNIT_ADDR_W-1:0] unit_next_addr;
+  rns_walk_group_t                    load_group;
+  logic                               load;
+  logic                               take;
+  logic                               advance;
+  logic                               write_fire;
+  logic                               inner_done;
+  logic                               tile_wrap;
+  logic            [ UNIT_ADDR_W-1:0] inner_next_addr;
+  logic            [ UNIT_ADDR_W-1:0] tile_next_addr;
+  logic            [ UNIT_ADDR_W-1:0] limb_next_addr;
+  logic            [ UNIT_ADDR_W-1:0] unit_next_addr;
 
   assign load_job = jobs_seq_job[op_write_token.job];
   assign load_group = load_job.group[GROUP_OUT];
   assign load = op_write_token_valid && !loaded_q;
 
-  assign take = op_write_token_valid && loaded_q && !request_valid_q;
+  assign take = op_write_token_valid && loaded_q && !request_valid_q &&
+      (op_write_token.end_marker || unit_answered);
   assign advance = take && !op_write_token.end_marker;
   assign write_op_token_pop = take;
 
@@ -80,6 +93,21 @@ module apy_rns_write_walk
       end else if (write_fire) begin
         request_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // Units answered by the DMA, against the count of units up to the one being
+  // written, across jobs in walk order
+  assign unit_margin   = units_answered_q - unit_end_q;
+  assign unit_answered = !unit_margin[UNIT_COUNT_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      units_answered_q <= '0;
+      unit_end_q       <= UNIT_COUNT_W'(1);
+    end else begin
+      if (dma_ctrl_unit_answered) units_answered_q <= units_answered_q + 1'b1;
+      if (advance && inner_done) unit_end_q <= unit_end_q + 1'b1;
     end
   end
 

@@ -1,6 +1,6 @@
 // Read-landing properties of the formal proof that the DMA's own checker does not state: every
 // burst on AR carries the address and length of its request, in request order, and a table's
-// done event comes exactly with the landing of its burst marked last
+// done event, or a unit's answer, comes exactly with the landing of its burst marked last
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
 module apy_rns_formal_sva
@@ -26,7 +26,8 @@ module apy_rns_formal_sva
     input logic                      m_axi_arready,
     input logic                      rd_land_done,
     input logic                      dma_ctrl_table_done_valid,
-    input rns_job_event_t            dma_ctrl_table_done
+    input rns_job_event_t            dma_ctrl_table_done,
+    input logic                      dma_ctrl_unit_answered
 );
 
   // Twice the bursts in flight, so that neither queue wraps onto live entries
@@ -41,6 +42,7 @@ module apy_rns_formal_sva
   typedef struct packed {
     logic             table_kind;
     logic             table_last;
+    logic             unit_last;
     logic [JOB_W-1:0] job;
   } landing_t;
 
@@ -73,6 +75,7 @@ module apy_rns_formal_sva
       accept_landing = '{
           table_kind: 1'b1,
           table_last: ctrl_dma_table.last,
+          unit_last: 1'b0,
           job: ctrl_dma_table.job
       };
     end else if (dma_ctrl_read_ready && ctrl_dma_read_valid) begin
@@ -81,6 +84,7 @@ module apy_rns_formal_sva
           host_beat: {ctrl_dma_read.host_addr, 3'b000},
           beats_minus_one: 3'(TILE_BEATS - 1)
       };
+      accept_landing.unit_last = ctrl_dma_read.unit_last;
     end else if (!(ctl_rd_valid && ctl_rd_ready)) begin
       accept = 1'b0;
     end
@@ -125,6 +129,10 @@ module apy_rns_formal_sva
       (dma_ctrl_table_done.job == landing_head.job))
   else $error("table done for the wrong job");
 
+  assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl_unit_answered ==
+      (rd_land_done && landing_head.unit_last))
+  else $error("unit answered apart from the landing of its last read");
+
 endmodule
 
 bind apy_rns_dma_rd apy_rns_formal_sva u_formal_sva (
@@ -147,5 +155,6 @@ bind apy_rns_dma_rd apy_rns_formal_sva u_formal_sva (
     .m_axi_arready            (m_axi_arready),
     .rd_land_done             (rd_land_done),
     .dma_ctrl_table_done_valid(dma_ctrl_table_done_valid),
-    .dma_ctrl_table_done      (dma_ctrl_table_done)
+    .dma_ctrl_table_done      (dma_ctrl_table_done),
+    .dma_ctrl_unit_answered   (dma_ctrl_unit_answered)
 );

@@ -25,6 +25,7 @@ module apy_rns_ctrl_ct_fv
     input rns_job_event_t                          dma_ctrl_data_error,
     input logic                                    dma_ctrl_writes_done_valid,
     input rns_job_event_t                          dma_ctrl_writes_done,
+    input logic                                    dma_ctrl_unit_answered,
     input logic                                    table_ctrl_checked_valid,
     input logic                                    table_ctrl_checked_slot,
     input logic                                    table_ctrl_checked_error,
@@ -108,6 +109,7 @@ module apy_rns_ctrl_ct_fv
         .dma_ctrl_writes_done_valid(dma_ctrl_writes_done_valid),
         .dma_ctrl_writes_done      (dma_ctrl_writes_done_valid ?
                                     dma_ctrl_writes_done : own_writes_done[c]),
+        .dma_ctrl_unit_answered(dma_ctrl_unit_answered),
         .ctrl_table_check_valid(outputs[c].check_valid),
         .ctrl_table_check(outputs[c].check),
         .table_ctrl_checked_valid(table_ctrl_checked_valid),

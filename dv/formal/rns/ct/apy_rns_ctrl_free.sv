@@ -35,6 +35,7 @@ module apy_rns_ctrl
     input  rns_job_event_t                 dma_ctrl_data_error,
     input  logic                           dma_ctrl_writes_done_valid,
     input  rns_job_event_t                 dma_ctrl_writes_done,
+    input  logic                           dma_ctrl_unit_answered,
     output logic                           ctrl_table_check_valid,
     output rns_table_check_t               ctrl_table_check,
     input  logic                           table_ctrl_checked_valid,

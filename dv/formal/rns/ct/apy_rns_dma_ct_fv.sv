@@ -73,6 +73,7 @@ module apy_rns_dma_ct_fv
     logic        table_done_valid;
     logic        data_error_valid;
     logic        writes_done_valid;
+    logic        unit_answered;
     logic        tile_land_valid;
     logic        key_land_valid;
     logic        table_land_valid;
@@ -175,6 +176,7 @@ module apy_rns_dma_ct_fv
         .dma_ctrl_data_error       (data_error[c]),
         .dma_ctrl_writes_done_valid(strobes[c].writes_done_valid),
         .dma_ctrl_writes_done      (writes_done[c]),
+        .dma_ctrl_unit_answered    (strobes[c].unit_answered),
         .dma_tile_land_valid       (strobes[c].tile_land_valid),
         .dma_tile_land             (tile_land[c]),
         .dma_key_land_valid        (strobes[c].key_land_valid),
@@ -232,6 +234,7 @@ module apy_rns_dma_ct_fv
       assert (strobes[0].read_ready == strobes[1].read_ready);
       assert (strobes[0].table_done_valid == strobes[1].table_done_valid);
       assert (strobes[0].data_error_valid == strobes[1].data_error_valid);
+      assert (strobes[0].unit_answered == strobes[1].unit_answered);
       assert (strobes[0].tile_land_valid == strobes[1].tile_land_valid);
       assert (strobes[0].key_land_valid == strobes[1].key_land_valid);
       assert (strobes[0].table_land_valid == strobes[1].table_land_valid);

@@ -62,6 +62,7 @@ module apy_rns_dma
     output rns_job_event_t                     dma_ctrl_data_error,
     output logic                               dma_ctrl_writes_done_valid,
     output rns_job_event_t                     dma_ctrl_writes_done,
+    output logic                               dma_ctrl_unit_answered,
     output logic                               dma_tile_land_valid,
     output rns_tile_land_t                     dma_tile_land,
     output logic                               dma_key_land_valid,
@@ -136,6 +137,7 @@ module apy_rns_dma
   assign dma_ctrl_writes_done_valid = apy_rns_top_ct_fv.dma_shared.writes_done_valid;
   assign dma_ctrl_writes_done = dma_ctrl_writes_done_valid ?
       apy_rns_top_ct_fv.dma_shared.writes_done : own_writes_done;
+  assign dma_ctrl_unit_answered = apy_rns_top_ct_fv.dma_shared.unit_answered;
 
   // Landing
   assign dma_tile_land_valid = apy_rns_top_ct_fv.dma_shared.tile_land_valid;

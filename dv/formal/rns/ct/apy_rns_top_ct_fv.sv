@@ -92,6 +92,7 @@ module apy_rns_top_ct_fv
     rns_job_event_t          data_error;
     logic                    writes_done_valid;
     rns_job_event_t          writes_done;
+    logic                    unit_answered;
     logic                    tile_land_valid;
     logic                    tile_write;
     logic                    tile_last;
@@ -281,6 +282,7 @@ module apy_rns_top_ct_fv
     `APY_EQUAL_WHILE(u_ctrl, dma_ctrl_data_error_valid, dma_ctrl_data_error)
     `APY_EQUAL(u_ctrl, dma_ctrl_writes_done_valid)
     `APY_EQUAL_WHILE(u_ctrl, dma_ctrl_writes_done_valid, dma_ctrl_writes_done)
+    `APY_EQUAL(u_ctrl, dma_ctrl_unit_answered)
     `APY_EQUAL(u_ctrl, table_ctrl_checked_valid)
     `APY_EQUAL_WHILE(u_ctrl, table_ctrl_checked_valid, table_ctrl_checked_slot)
     `APY_EQUAL_WHILE(u_ctrl, table_ctrl_checked_valid, table_ctrl_checked_error)

@@ -60,6 +60,7 @@ module apy_rns_dma_landing_fv
   rns_job_event_t               dma_ctrl_table_done;
   logic                         rd_error_valid;
   logic            [ JOB_W-1:0] rd_error_job;
+  logic                         dma_ctrl_unit_answered;
   logic                         rd_desc_valid;
   logic            [BEAT_W-1:0] rd_desc_data;
   logic                         rd_desc_error;
@@ -108,6 +109,7 @@ module apy_rns_dma_landing_fv
       .dma_ctrl_table_done      (dma_ctrl_table_done),
       .rd_error_valid           (rd_error_valid),
       .rd_error_job             (rd_error_job),
+      .dma_ctrl_unit_answered   (dma_ctrl_unit_answered),
       .rd_desc_valid            (rd_desc_valid),
       .rd_desc_data             (rd_desc_data),
       .rd_desc_error            (rd_desc_error),
@@ -199,6 +201,7 @@ module apy_rns_dma_landing_fv
   logic  [            11:5] watch_host_beat_q;
   logic  [       JOB_W-1:0] watch_job_q;
   logic  [     BLOCK_W-1:0] watch_block_q;
+  logic                     watch_unit_last_q;
   logic                     watch_slot_q;
   logic  [ TABLE_ROW_W-1:0] watch_row_q;
   logic                     watch_table_last_q;
@@ -227,6 +230,7 @@ module apy_rns_dma_landing_fv
       watch_host_beat_q       <= '0;
       watch_job_q             <= '0;
       watch_block_q           <= '0;
+      watch_unit_last_q       <= 1'b0;
       watch_slot_q            <= 1'b0;
       watch_row_q             <= '0;
       watch_table_last_q      <= 1'b0;
@@ -243,6 +247,8 @@ module apy_rns_dma_landing_fv
         watch_host_beat_q       <= accept_host_beat[11:5];
         watch_job_q             <= dma_ctrl_table_ready ? ctrl_dma_table.job : ctrl_dma_read.job;
         watch_block_q           <= ctrl_dma_read.block;
+        watch_unit_last_q       <= !dma_ctrl_table_ready && dma_ctrl_read_ready &&
+            ctrl_dma_read.unit_last;
         watch_slot_q            <= ctrl_dma_table.slot;
         watch_row_q             <= ctrl_dma_table.row;
         watch_table_last_q      <= ctrl_dma_table.last;
@@ -351,6 +357,9 @@ module apy_rns_dma_landing_fv
         if (dma_ctrl_table_done_valid) assert (dma_ctrl_table_done.job == watch_job_q);
       end
       if (watch_turn && (watch_kind_q != KIND_TABLE)) assert (!dma_ctrl_table_done_valid);
+
+      // The unit answered as the last read of a unit lands done, and only then
+      if (watch_turn && rd_land_done) assert (dma_ctrl_unit_answered == watch_unit_last_q);
     end
   end
 
@@ -363,6 +372,7 @@ module apy_rns_dma_landing_fv
       cover (watch_turn && rd_land_done && watch_drained_q && (watch_kind_q == KIND_KEY));
       cover (watch_turn && rd_land_done && watch_drained_q && (watch_kind_q == KIND_TABLE));
       cover (watch_turn && rd_land_done && (watch_kind_q == KIND_DESC));
+      cover (watch_turn && dma_ctrl_unit_answered && !watch_drained_q);
       cover (watch_turn && land_any && mac_dma_rhold && (watch_landed_q != '0));
     end
   end
@@ -375,6 +385,7 @@ module apy_rns_dma_landing_fv
     logic                   drained;
     logic [JOB_W-1:0]       job;
     logic [BLOCK_W-1:0]     block;
+    logic                   unit_last;
     logic                   slot;
     logic [TABLE_ROW_W-1:0] row;
     logic                   table_last;
@@ -480,6 +491,9 @@ module apy_rns_dma_landing_fv
         if (route_held[place] && (route_entry[place].kind == KIND_DESC)) begin
           assert (!route_entry[place].drained);
         end
+        if (route_held[place] && (route_entry[place].kind inside {KIND_DESC, KIND_TABLE})) begin
+          assert (!route_entry[place].unit_last);
+        end
         if (route_held[place] && (route_entry[place].kind inside {KIND_TILE, KIND_KEY})) begin
           assert (route_entry[place].beats_minus_one == 3'(TILE_BEATS - 1));
         end
@@ -506,6 +520,7 @@ module apy_rns_dma_landing_fv
         assert (dut.land_kind_s1 == route_entry[0].kind);
         assert (dut.land_job_s1 == route_entry[0].job);
         assert (dut.land_block_s1 == route_entry[0].block);
+        assert (dut.land_unit_last_s1 == route_entry[0].unit_last);
         assert (dut.land_slot_s1 == route_entry[0].slot);
         assert (dut.land_table_last_s1 == route_entry[0].table_last);
         assert (dut.land_beat_s1 == dut.head_beat_q - 3'd1);
@@ -535,6 +550,7 @@ module apy_rns_dma_landing_fv
           assert (watch_entry.table_last == watch_table_last_q);
         end
         if (watch_kind_q == KIND_TILE) assert (watch_entry.block == watch_block_q);
+        assert (watch_entry.unit_last == watch_unit_last_q);
         if (watch_place == '0) begin
           assert (watch_landed_q == head_landed);
         end else begin
@@ -561,6 +577,7 @@ module apy_rns_dma_landing_fv
           assert (dut.land_slot_s1 == watch_slot_q);
         end
         if (watch_kind_q == KIND_TILE) assert (dut.land_block_s1 == watch_block_q);
+        assert (dut.land_unit_last_s1 == watch_unit_last_q);
         if (watch_drained_q) begin
           assert (watch_landed_q == '0);
           assert (dut.land_valid_s1 == (watch_kind_q != KIND_TABLE));

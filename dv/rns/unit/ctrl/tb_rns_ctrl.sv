@@ -50,6 +50,7 @@ module tb_rns_ctrl;
   rns_job_event_t dma_ctrl_data_error;
   logic dma_ctrl_writes_done_valid;
   rns_job_event_t dma_ctrl_writes_done;
+  logic dma_ctrl_unit_answered;
   logic ctrl_table_check_valid;
   rns_table_check_t ctrl_table_check;
   logic table_ctrl_checked_valid;
@@ -77,6 +78,9 @@ module tb_rns_ctrl;
   logic [7:0] expected_status[JOB_COUNT];
   addr_t expected_reads[$];
   addr_t expected_writes[$];
+  logic expected_read_last[$];
+  int unsigned expected_write_unit[$];
+  int unsigned units_expected;
   int unsigned expected_ops;
 
   function automatic rns_desc_t make_desc(int unsigned tag, rns_op_e op, int unsigned tiles,
@@ -115,26 +119,36 @@ module tb_rns_ctrl;
     unique case (desc.control.op)
       OP_BCONV: begin
         for (int unsigned t = 0; t < tiles; t++) begin
-          for (int unsigned i = 0; i < terms; i++)
-          expected_reads.push_back(base0 + i * limb0 + 256 * t);
-          for (int unsigned j = 0; j < limbs; j++)
-          expected_writes.push_back(base2 + j * limb2 + 256 * t);
+          units_expected++;
+          for (int unsigned i = 0; i < terms; i++) begin
+            expected_reads.push_back(base0 + i * limb0 + 256 * t);
+            expected_read_last.push_back(i == terms - 1);
+          end
+          for (int unsigned j = 0; j < limbs; j++) begin
+            expected_writes.push_back(base2 + j * limb2 + 256 * t);
+            expected_write_unit.push_back(units_expected);
+          end
         end
         expected_ops += tiles * (terms + limbs) + 1;
       end
       OP_KSIP: begin
         for (int unsigned m = 0; m < limbs; m++) begin
           for (int unsigned t = 0; t < tiles; t++) begin
+            units_expected++;
             for (int unsigned j = 0; j < terms; j++) begin
               expected_reads.push_back(base0 + j * poly0 + m * limb0 + 256 * t);
+              expected_read_last.push_back(1'b0);
             end
             for (int unsigned c = 0; c < 2; c++) begin
               for (int unsigned j = 0; j < terms; j++) begin
                 expected_reads.push_back(base1 + (2 * j + c) * poly1 + m * limb1 + 256 * t);
+                expected_read_last.push_back((c == 1) && (j == terms - 1));
               end
             end
             expected_writes.push_back(base2 + m * limb2 + 256 * t);
             expected_writes.push_back(base2 + poly2 + m * limb2 + 256 * t);
+            expected_write_unit.push_back(units_expected);
+            expected_write_unit.push_back(units_expected);
           end
         end
         expected_ops += limbs * tiles * 2 + 1;
@@ -142,10 +156,13 @@ module tb_rns_ctrl;
       default: begin
         for (int unsigned m = 0; m < limbs; m++) begin
           for (int unsigned t = 0; t < tiles; t++) begin
+            units_expected++;
             for (int unsigned j = 0; j < terms; j++) begin
               expected_reads.push_back(base0 + j * poly0 + m * limb0 + 256 * t);
+              expected_read_last.push_back(j == terms - 1);
             end
             expected_writes.push_back(base2 + m * limb2 + 256 * t);
+            expected_write_unit.push_back(units_expected);
           end
         end
         expected_ops += limbs * tiles + 1;
@@ -251,15 +268,44 @@ module tb_rns_ctrl;
         $error("read %h not expected", addr);
         errors++;
       end else begin
-        if (addr != expected_reads[0]) begin
-          $error("read %0d at %h, expected %h", reads_seen, addr, expected_reads[0]);
+        if ((addr != expected_reads[0]) || (ctrl_dma_read.unit_last != expected_read_last[0]))
+        begin
+          $error("read %0d at %h last %0d, expected %h last %0d", reads_seen, addr,
+                 ctrl_dma_read.unit_last, expected_reads[0], expected_read_last[0]);
           errors++;
         end
         void'(expected_reads.pop_front());
+        void'(expected_read_last.pop_front());
       end
       reads_seen++;
       if (ctrl_dma_read.dest == READ_KEY) keys_read++;
       else tiles_read++;
+    end
+  end
+
+  // Units answered in order, a long and varying time after their last read, so
+  // that the MAC model below, which takes operations at read time, finishes a
+  // unit's outputs well before its reads are answered
+  longint answer_due[$];
+  longint answer_last;
+  int unsigned units_answered;
+
+  always @(posedge clk) begin
+    dma_ctrl_unit_answered <= 1'b0;
+    if (!rst_n) begin
+      answer_last = 0;
+      units_answered = 0;
+    end else begin
+      if (ctrl_dma_read_valid && dma_ctrl_read_ready && ctrl_dma_read.unit_last) begin
+        automatic longint due = cycle + 60 + $urandom_range(80);
+        answer_last = (due > answer_last) ? due : answer_last + 1;
+        answer_due.push_back(answer_last);
+      end
+      if ((answer_due.size() != 0) && (answer_due[0] <= cycle)) begin
+        void'(answer_due.pop_front());
+        dma_ctrl_unit_answered <= 1'b1;
+        units_answered++;
+      end
     end
   end
 
@@ -329,7 +375,14 @@ module tb_rns_ctrl;
           $error("write %0d at %h not expected", writes_seen, addr);
           errors++;
         end
+        if ((scenario == 0) && (expected_write_unit.size() != 0) &&
+            (units_answered < expected_write_unit[0])) begin
+          $error("write %0d of unit %0d with %0d units answered", writes_seen,
+                 expected_write_unit[0], units_answered);
+          errors++;
+        end
         if (expected_writes.size() != 0) void'(expected_writes.pop_front());
+        if (expected_write_unit.size() != 0) void'(expected_write_unit.pop_front());
         writes_seen++;
       end
     end else if (writes_done_queue.size() != 0) begin
@@ -344,6 +397,7 @@ module tb_rns_ctrl;
     errors = 0;
     if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
     expected_ops = 0;
+    units_expected = 0;
     rst_n = 1'b0;
     ctl_second_q = 1'b0;
     table_done_due = -1;

@@ -33,6 +33,7 @@ module tb_rns_dma;
   logic [JOBS-1:0] ctrl_dma_stop;
   logic dma_ctrl_table_done_valid, dma_ctrl_data_error_valid, dma_ctrl_writes_done_valid;
   rns_job_event_t dma_ctrl_table_done, dma_ctrl_data_error, dma_ctrl_writes_done;
+  logic dma_ctrl_unit_answered;
   logic dma_tile_land_valid, dma_key_land_valid, dma_table_land_valid;
   rns_tile_land_t  dma_tile_land;
   rns_key_land_t   dma_key_land;
@@ -98,8 +99,8 @@ module tb_rns_dma;
   assign obuf_dma_block_valid = (blocks != 0);
 
   // Requests
-  int unsigned tables_sent, reads_sent, markers_sent, ctl_sent;
-  int unsigned tables_done, tiles_landed, keys_landed, markers_done, ctl_done;
+  int unsigned tables_sent, reads_sent, units_sent, markers_sent, ctl_sent;
+  int unsigned tables_done, tiles_landed, keys_landed, units_answered, markers_done, ctl_done;
   logic [CTL_TAG_W-1:0] tag_q;
 
   always_ff @(negedge clk) begin
@@ -120,6 +121,7 @@ module tb_rns_dma;
           job: JOB_W'($urandom()),
           dest: rns_read_dest_e'($urandom()),
           block: BLOCK_W'($urandom()),
+          unit_last: 1'($urandom()),
           host_addr: 56'($urandom())
       };
     end
@@ -147,11 +149,13 @@ module tb_rns_dma;
     if (rst_n) begin
       if (ctrl_dma_table_valid && dma_ctrl_table_ready && ctrl_dma_table.last) tables_sent++;
       if (ctrl_dma_read_valid && dma_ctrl_read_ready) reads_sent++;
+      if (ctrl_dma_read_valid && dma_ctrl_read_ready && ctrl_dma_read.unit_last) units_sent++;
       if (ctrl_dma_write_valid && dma_ctrl_write_ready && ctrl_dma_write.end_marker) markers_sent++;
       if (ctrl_dma_ctl_valid && dma_ctrl_ctl_ready) ctl_sent++;
       if (dma_ctrl_table_done_valid) tables_done++;
       if (dma_mac_tile_landed) tiles_landed++;
       if (dma_mac_key_landed) keys_landed++;
+      if (dma_ctrl_unit_answered) units_answered++;
       if (dma_ctrl_writes_done_valid) markers_done++;
       if (dma_ctrl_rsp_valid && dma_ctrl_rsp.last) ctl_done++;
     end
@@ -180,11 +184,12 @@ module tb_rns_dma;
     force ctrl_dma_write_valid = 1'b0;
     force ctrl_dma_ctl_valid = 1'b0;
     repeat (3000) @(posedge clk);
-    $display("tables %0d/%0d reads %0d/%0d markers %0d/%0d control %0d/%0d", tables_done,
-             tables_sent, tiles_landed + keys_landed, reads_sent, markers_done, markers_sent,
-             ctl_done, ctl_sent);
+    $display("tables %0d/%0d reads %0d/%0d units %0d/%0d markers %0d/%0d control %0d/%0d",
+             tables_done, tables_sent, tiles_landed + keys_landed, reads_sent, units_answered,
+             units_sent, markers_done, markers_sent, ctl_done, ctl_sent);
     if ((tables_done != tables_sent) || (tiles_landed + keys_landed != reads_sent) ||
-        (markers_done != markers_sent) || (ctl_done != ctl_sent)) begin
+        (units_answered != units_sent) || (markers_done != markers_sent) ||
+        (ctl_done != ctl_sent)) begin
       $error("requests left without their completion");
     end else begin
       $display("tb_rns_dma PASS");
