@@ -12,7 +12,7 @@ CASES_DIR = os.path.join(REPO_DIR, "dv", "tests", "cases")
 RNS_CASES_DIR = os.path.join(CASES_DIR, "rns")
 MSK_CASES_DIR = os.path.join(CASES_DIR, "msk")
 VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "optional_writes.txt", "errors.txt", "meta.txt",
-                "model_log.txt", "stops.txt", "entropy.txt", "figures.txt", "shares.txt",
+                "model_log.txt", "stops.txt", "host_options.txt", "entropy.txt", "figures.txt", "shares.txt",
                 "sums.txt")
 
 sys.dont_write_bytecode = True

@@ -112,6 +112,17 @@ module tb_host_mem (
   int unsigned read_latency_min;
   int unsigned read_latency_max;
 
+  // Timing of the data itself, from the vectors' host_options.txt. Off, read
+  // data is taken as each beat is sent and write data lands beat by beat.
+  // On, a read burst takes all its data when it sends its first beat, and a
+  // write burst's data becomes visible together at its WLAST beat.
+  bit read_data_at_first_beat = 1'b0;
+  bit write_data_at_last = 1'b0;
+  logic [255:0] read_snapshot[longint unsigned];
+  logic [63:0] held_address[$];
+  logic [255:0] held_data[$];
+  logic [31:0] held_strobe[$];
+
   // Gather rounds: bursts up to released_serial may be answered
   int unsigned released_serial;
   int unsigned gather_idle;
@@ -336,12 +347,49 @@ module tb_host_mem (
       error_resp.push_back(2'(resp));
     end
     $fclose(file);
+    if (!load_options({folder, "/host_options.txt"})) begin
+      return 1'b0;
+    end
     note($sformatf(
          "host memory: %0d beats, %0d error ranges, profile %0d",
          memory.num(),
          error_low.size(),
          profile
          ));
+    return 1'b1;
+  endfunction
+
+  // Options are optional: a test without the file keeps the defaults
+  function automatic bit load_options(input string path);
+    int file;
+    int number;
+    string line;
+    string words[$];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      return 1'b1;
+    end
+    number = 0;
+    while (read_line(
+        file, line
+    )) begin
+      number++;
+      split_words(line, words);
+      if (words.size() == 0) begin
+        continue;
+      end
+      if (words.size() == 1 && words[0] == "read_data_at_first_beat") begin
+        read_data_at_first_beat = 1'b1;
+      end else if (words.size() == 1 && words[0] == "write_data_at_last") begin
+        write_data_at_last = 1'b1;
+      end else begin
+        fail($sformatf("host_options.txt line %0d not understood: %s", number, line));
+        $fclose(file);
+        return 1'b0;
+      end
+      note({"host memory: option ", words[0]});
+    end
+    $fclose(file);
     return 1'b1;
   endfunction
 
@@ -443,11 +491,21 @@ module tb_host_mem (
         if (writes[0].resp == RESP_OKAY) begin
           writes[0].resp = resp;
         end
+      end else if (write_data_at_last) begin
+        held_address.push_back(address);
+        held_data.push_back(beat.data);
+        held_strobe.push_back(beat.strobe);
       end else begin
         poke(address, beat.data, beat.strobe);
       end
       writes[0].received++;
       if (writes[0].received == writes[0].beats) begin
+        foreach (held_address[i]) begin
+          poke(held_address[i], held_data[i], held_strobe[i]);
+        end
+        held_address.delete();
+        held_data.delete();
+        held_strobe.delete();
         responses.push_back(
             '{serial: writes[0].serial, id: writes[0].id, address: writes[0].address,
             beats: writes[0].beats, resp: writes[0].resp, due: local_cycle + 64'(latency()),
@@ -466,6 +524,11 @@ module tb_host_mem (
         void'(writes.pop_front());
       end
     end
+  endfunction
+
+  function automatic longint unsigned snapshot_key(input int unsigned serial,
+                                                   input int unsigned beat);
+    return {32'(serial), 32'(beat)};
   endfunction
 
   function automatic void show_read();
@@ -488,10 +551,18 @@ module tb_host_mem (
     pick = ready[random.range(0, ready.size()-1)];
     address = reads[pick].address + 64'(BEAT_BYTES * reads[pick].sent);
     resp = beat_resp(address);
+    if (read_data_at_first_beat && reads[pick].sent == 0) begin
+      for (int beat = 0; beat < int'(reads[pick].beats); beat++) begin
+        read_snapshot[snapshot_key(reads[pick].serial, beat)] =
+            peek(reads[pick].address + 64'(BEAT_BYTES * beat));
+      end
+    end
     m_axi_rvalid <= 1'b1;
     m_axi_rid <= reads[pick].id;
     m_axi_rresp <= resp;
-    m_axi_rdata <= (resp == RESP_OKAY) ? peek(address) : ERROR_DATA;
+    m_axi_rdata <= (resp != RESP_OKAY) ? ERROR_DATA :
+        read_data_at_first_beat ? read_snapshot[snapshot_key(reads[pick].serial, reads[pick].sent)] :
+        peek(address);
     m_axi_rlast <= (reads[pick].sent + 1 == reads[pick].beats);
     read_shown = reads[pick].serial;
     if (resp != RESP_OKAY) begin
@@ -536,6 +607,9 @@ module tb_host_mem (
         read_beats++;
         if (read_last_serial != 0 && read_last_serial != read_shown) begin
           interleaved_beats++;
+        end
+        if (read_data_at_first_beat) begin
+          read_snapshot.delete(snapshot_key(reads[i].serial, reads[i].sent));
         end
         reads[i].sent++;
         if (reads[i].sent == reads[i].beats) begin
@@ -1029,6 +1103,10 @@ module tb_host_mem (
       writes.delete();
       write_beats.delete();
       responses.delete();
+      read_snapshot.delete();
+      held_address.delete();
+      held_data.delete();
+      held_strobe.delete();
       read_last_serial = 0;
       released_serial = next_serial - 1;
       gather_idle = 0;

@@ -123,6 +123,7 @@ class RnsScenario(Scenario):
     def __init__(self, name, seed, macs=16, read_latency=None):
         self.macs = macs
         self.read_latency = read_latency
+        self.host_options = []
         super().__init__(name, seed, cores=1, lanes=macs)
         self.commands[0] = f"# test {name}, seed {seed}, MACS {macs}"
 
@@ -164,6 +165,11 @@ class RnsScenario(Scenario):
         self.block.fate[ring] = None
         self.block.partial[ring] = False
         self.block.maybe[ring] = False
+
+    def data_timing(self, read_at_first_beat=True, write_at_last=True):
+        """Host memory takes a read burst's data at its first beat and shows a write's at WLAST."""
+        self.host_options = (["read_data_at_first_beat"] if read_at_first_beat else []) + \
+            (["write_data_at_last"] if write_at_last else [])
 
     # Moduli and data
 
@@ -309,6 +315,8 @@ class RnsScenario(Scenario):
                 out.write(f"job {stop.cause} {stop.ring} {len(stop.beats)} {len(stop.errors)}\n")
                 out.writelines(f"beat {beat:016x}\n" for beat in stop.beats)
                 out.writelines(f"error {address:016x}\n" for address in stop.errors)
+        with open(os.path.join(folder, "host_options.txt"), "w") as out:
+            out.writelines(f"{option}\n" for option in self.host_options)
         with open(os.path.join(folder, "meta.txt"), "w") as out:
             out.write(f"macs {self.macs}\nmax_cycles {self.max_cycles()}\nseed {self.seed}\n")
             if self.read_latency:
