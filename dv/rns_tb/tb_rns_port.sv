@@ -19,6 +19,7 @@ module tb_rns_port (
     input logic [  7:0] m_axi_awlen,
     input logic         m_axi_awvalid,
     input logic         m_axi_awready,
+    input logic [255:0] m_axi_wdata,
     input logic [ 31:0] m_axi_wstrb,
     input logic         m_axi_wlast,
     input logic         m_axi_wvalid,
@@ -91,6 +92,15 @@ module tb_rns_port (
     longint unsigned tiles_read;
     longint unsigned tiles_landed;
     bit              stopped;
+    logic [31:0]     tag;
+    int unsigned     limbs;
+    logic [63:0]     base[3];
+    logic [63:0]     limb_stride[3];
+    logic [63:0]     poly_stride[3];
+    longint unsigned fetched;
+    longint unsigned next_write;
+    longint unsigned need_unit;
+    bit              retired;
   } job_t;
 
   // Address classes from the rings as the register script set them up
@@ -217,6 +227,15 @@ module tb_rns_port (
   longint unsigned hold_budget;
   longint unsigned hold_cycles;
 
+  // Unit order: every R burst of a data tile answered since reset, by
+  // address, with its cycle; the reads each job's units have needed so far;
+  // the data AW waiting for its handshake and the job it was matched to
+  longint unsigned answered[logic [63:0]][$];
+  int unsigned unit_need[int][logic [63:0]];
+  bit aw_checked;
+  int aw_job;
+  longint unsigned units_checked = 0;
+
   // Figures since reset
   longint unsigned cycle;
   longint unsigned busy_total;
@@ -310,6 +329,10 @@ module tb_rns_port (
     end
     hold_budget = 0;
     hold_cycles = 0;
+    answered.delete();
+    unit_need.delete();
+    aw_checked = 1'b0;
+    aw_job = -1;
     cycle = 0;
     busy_total = 0;
     read_total = 0;
@@ -385,6 +408,15 @@ module tb_rns_port (
     job.tiles_read = 0;
     job.tiles_landed = 0;
     job.stopped = 1'b0;
+    job.tag = first[31:0];
+    job.limbs = limbs;
+    job.base = '{first[191:128], second[63:0], second[191:128]};
+    job.limb_stride = '{64'(first[223:192]), 64'(second[95:64]), 64'(second[223:192])};
+    job.poly_stride = '{64'(first[255:224]), 64'(second[127:96]), 64'(second[255:224])};
+    job.fetched = cycle;
+    job.next_write = 0;
+    job.need_unit = 0;
+    job.retired = 1'b0;
     jobs++;
     $display("PERF rns_job op=%0d tiles=%0d terms=%0d limbs=%0d fence=%0d", job.op, job.tiles,
              job.terms, limbs, sizes[4]);
@@ -449,6 +481,161 @@ module tb_rns_port (
       end
     end
     return -1;
+  endfunction
+
+  // Units and their tiles, in the order of Jobs and host-memory order in the
+  // interface specification
+  function automatic logic [63:0] tile_address(input job_t job, input int unsigned group,
+                                               input longint unsigned poly,
+                                               input longint unsigned limb,
+                                               input longint unsigned tile);
+    return job.base[group] + 64'(poly) * job.poly_stride[group] +
+        64'(limb) * job.limb_stride[group] + 64'(TILE_BYTES) * 64'(tile);
+  endfunction
+
+  function automatic longint unsigned writes_per_unit(input job_t job);
+    case (job.op)
+      OP_BCONV: return 64'(job.limbs);
+      OP_KSIP: return 2;
+      OP_LINCOMB: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint unsigned unit_count(input job_t job);
+    return job.op == OP_BCONV ? 64'(job.tiles) : 64'(job.limbs) * 64'(job.tiles);
+  endfunction
+
+  function automatic logic [63:0] write_address(input job_t job, input longint unsigned unit,
+                                                input longint unsigned index);
+    longint unsigned limb;
+    longint unsigned tile;
+    if (job.op == OP_BCONV) begin
+      return tile_address(job, 2, 0, index, unit);
+    end
+    limb = unit / 64'(job.tiles);
+    tile = unit % 64'(job.tiles);
+    return tile_address(job, 2, index, limb, tile);
+  endfunction
+
+  function automatic void unit_reads(input job_t job, input longint unsigned unit,
+                                     output logic [63:0] addresses[$]);
+    longint unsigned limb;
+    longint unsigned tile;
+    addresses.delete();
+    if (job.op == OP_BCONV) begin
+      for (int i = 0; i < int'(job.terms); i++) begin
+        addresses.push_back(tile_address(job, 0, 0, i, unit));
+      end
+      return;
+    end
+    limb = unit / 64'(job.tiles);
+    tile = unit % 64'(job.tiles);
+    for (int j = 0; j < int'(job.terms); j++) begin
+      addresses.push_back(tile_address(job, 0, j, limb, tile));
+      if (job.op == OP_KSIP) begin
+        addresses.push_back(tile_address(job, 1, 2 * j, limb, tile));
+        addresses.push_back(tile_address(job, 1, 2 * j + 1, limb, tile));
+      end
+    end
+  endfunction
+
+  // A data AW belongs to the oldest job in flight whose next write it is
+  function automatic int writing_job(input logic [63:0] address);
+    foreach (jobs_seen[index]) begin
+      if (!jobs_seen[index].retired && jobs_seen[index].next_write <
+          unit_count(jobs_seen[index]) * writes_per_unit(jobs_seen[index]) &&
+          write_address(jobs_seen[index],
+                        jobs_seen[index].next_write / writes_per_unit(jobs_seen[index]),
+                        jobs_seen[index].next_write % writes_per_unit(jobs_seen[index])) ==
+          address) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned answered_since(input logic [63:0] address,
+                                                 input longint unsigned first);
+    int unsigned count;
+    count = 0;
+    if (answered.exists(address)) begin
+      for (int k = answered[address].size() - 1; k >= 0 && answered[address][k] >= first; k--) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void add_need(input int job, input logic [63:0] address);
+    int unsigned count;
+    count = need_of(job, address);
+    unit_need[job][address] = count + 1;
+  endfunction
+
+  function automatic int unsigned need_of(input int job, input logic [63:0] address);
+    if (!unit_need.exists(job) || !unit_need[job].exists(address)) begin
+      return 0;
+    end
+    return unit_need[job][address];
+  endfunction
+
+  // A unit's write is issued only after every read of the unit, and of the
+  // units before it, has had its last R beat. A tile read twice by one job
+  // needs two answers, and answers to other jobs' reads of a tile since the
+  // job was fetched count too, so shared inputs make the check looser, never
+  // stricter.
+  function automatic void check_unit_write(input logic [63:0] address);
+    logic [63:0] reads_of_unit[$];
+    longint unsigned unit;
+    aw_job = writing_job(address);
+    if (aw_job < 0) begin
+      fail($sformatf("data write at 0x%016x is the next write of no job in flight", address));
+      return;
+    end
+    unit = jobs_seen[aw_job].next_write / writes_per_unit(jobs_seen[aw_job]);
+    unit_reads(jobs_seen[aw_job], unit, reads_of_unit);
+    if (jobs_seen[aw_job].need_unit <= unit) begin
+      foreach (reads_of_unit[k]) begin
+        add_need(aw_job, reads_of_unit[k]);
+      end
+      jobs_seen[aw_job].need_unit = unit + 1;
+    end
+    foreach (reads_of_unit[k]) begin
+      if (answered_since(reads_of_unit[k], jobs_seen[aw_job].fetched) <
+          need_of(aw_job, reads_of_unit[k])) begin
+        fail($sformatf(
+             "write at 0x%016x of job 0x%08x unit %0d issued before its read at 0x%016x was answered",
+             address,
+             jobs_seen[aw_job].tag,
+             unit,
+             reads_of_unit[k]
+             ));
+        break;
+      end
+    end
+    units_checked++;
+  endfunction
+
+  // The completion's first word is the job tag, and a job ends after its writes
+  function automatic void retire_job(input logic [63:0] address, input logic [31:0] tag);
+    int ring;
+    ring = -1;
+    for (int r = 0; r < RINGS; r++) begin
+      if (ring_size[r] != 0 && in_range(
+              address, ring_cq_base[r], 64'(RECORD_BYTES) << ring_size[r]
+          )) begin
+        ring = r;
+      end
+    end
+    foreach (jobs_seen[index]) begin
+      if (!jobs_seen[index].retired && jobs_seen[index].ring == ring &&
+          jobs_seen[index].tag == tag) begin
+        jobs_seen[index].retired = 1'b1;
+        unit_need.delete(index);
+        return;
+      end
+    end
   endfunction
 
   function automatic void take_read_request(input logic [63:0] address, input logic [7:0] length);
@@ -601,7 +788,8 @@ module tb_rns_port (
 
   // A write beat of a stopped job may carry no strobes, and then neither may
   // the rest of its burst
-  function automatic void take_write_beat(input logic [31:0] strobe, input bit last);
+  function automatic void take_write_beat(input logic [255:0] data, input logic [31:0] strobe,
+                                         input bit last);
     burst_t burst;
     if (writes.size() <= write_beats_ahead) begin
       fail("write beat before its AW");
@@ -618,6 +806,8 @@ module tb_rns_port (
     end
     if (burst.kind != TRAFFIC_RING) begin
       check_stop_beat(burst.address + 64'(BEAT_BYTES * burst.seen), strobe != '0);
+    end else begin
+      retire_job(burst.address, data[31:0]);
     end
     burst.seen++;
     writes[write_beats_ahead] = burst;
@@ -638,6 +828,19 @@ module tb_rns_port (
       cycle++;
       if (lanes_busy === 1'b1) begin
         busy_total++;
+      end
+
+      // Data AWs, checked in their first valid cycle against the reads
+      // answered in earlier cycles
+      if (m_axi_awvalid && !aw_checked && !in_completion_queue(m_axi_awaddr)) begin
+        check_unit_write(m_axi_awaddr);
+        aw_checked = 1'b1;
+      end
+      if (m_axi_awvalid && m_axi_awready && aw_checked) begin
+        if (aw_job >= 0) begin
+          jobs_seen[aw_job].next_write++;
+        end
+        aw_checked = 1'b0;
       end
 
       // Aborts as the register port takes them
@@ -676,7 +879,7 @@ module tb_rns_port (
       end
 
       if (m_axi_wvalid && m_axi_wready) begin
-        take_write_beat(m_axi_wstrb, m_axi_wlast);
+        take_write_beat(m_axi_wdata, m_axi_wstrb, m_axi_wlast);
       end
 
       if (m_axi_rvalid && m_axi_rready) begin
@@ -705,8 +908,11 @@ module tb_rns_port (
           if (reads[0].seen == reads[0].beats) begin
             if (reads[0].kind == TRAFFIC_RING) begin
               descriptor_reads--;
-            end else if (reads[0].kind == TRAFFIC_OTHER && reads[0].job >= 0) begin
-              land_source_tile(reads[0].job);
+            end else if (reads[0].kind == TRAFFIC_OTHER) begin
+              answered[reads[0].address].push_back(cycle);
+              if (reads[0].job >= 0) begin
+                land_source_tile(reads[0].job);
+              end
             end
             void'(reads.pop_front());
           end
@@ -751,6 +957,7 @@ module tb_rns_port (
 
   final begin
     show_window();
+    $display("tb: %0d data writes checked against the reads of their units", units_checked);
   end
 
 endmodule
@@ -773,6 +980,7 @@ bind tb_top tb_rns_port u_rns_port (
     .m_axi_awlen   (m_axi_awlen),
     .m_axi_awvalid (m_axi_awvalid),
     .m_axi_awready (m_axi_awready),
+    .m_axi_wdata   (m_axi_wdata),
     .m_axi_wstrb   (m_axi_wstrb),
     .m_axi_wlast   (m_axi_wlast),
     .m_axi_wvalid  (m_axi_wvalid),
