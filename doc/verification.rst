@@ -1441,6 +1441,16 @@ its cycle budget from ``meta.txt`` runs out. The host memory answers with the
 traffic profile the test or its seed picks, so read latency, RVALID and
 BVALID gaps, AWREADY, WREADY and ARREADY all vary.
 
+Among the port rules, every data AW must be the next write of a job in flight,
+and it may be issued only once every read of its unit has had its last R beat.
+``tb_rns_port`` rebuilds each job's units from the descriptor beats it sees and
+counts the answers to each tile's reads since that descriptor was fetched. A
+tile that other jobs also read is counted with their answers, so shared inputs
+can only make the check looser. A test can ask the host memory, through
+``host_options.txt``, to take a read burst's data at its first beat and to
+show a write burst's data only at WLAST, so that an output written over its
+own unit's input comes back wrong if the write outruns the read.
+
 .. list-table::
    :header-rows: 1
 
@@ -1478,6 +1488,16 @@ BVALID gaps, AWREADY, WREADY and ARREADY all vary.
        cycle a later job's write is answered (below)
    * - ``rns_obuf_full``
      - the output buffer full behind sixteen writes held at a frozen port
+   * - ``rns_write_error_last``, ``rns_read_error_last``
+     - SLVERR, then DECERR, on the last write burst or the last read of a
+       BCONV job (TILES = 1, S = 1 or 2, T = 2), with five jobs of its shape
+       queued behind it and five rung after its completion, so that a later
+       job takes its job index again
+   * - ``rns_ksip_keys_wait``, ``rns_ksip_in_place``
+     - KSIP with D = 2 and 4 behind a D = 16 job that holds the key FIFO,
+       and out0 over the unit's own tile a_(D-1) for D = 2 to 4, that tile's
+       reads answered 300 cycles after their AR, with data taken at the first
+       read beat and shown at WLAST
    * - ``rns_ct_a``, ``rns_ct_b``
      - the constant-time pair (below)
    * - ``rns_fig_bconv``, ``rns_fig_ksip``, ``rns_fig_ksip_d16``,
