@@ -54,7 +54,8 @@ module apy_rns_ctrl_sva
     input logic                                         unit_token_push,
     input logic                                         unit_token_ready,
     input logic                                         output_token_push,
-    input logic                                         output_token_ready
+    input logic                                         output_token_ready,
+    input logic             [                      7:0] unit_margin
 );
 
   // Requests hold until taken
@@ -205,6 +206,15 @@ module apy_rns_ctrl_sva
       complete |-> job_valid[head] && job_finished[head])
   else $error("completion of an open or free job");
 
+  // The write walker reads the difference of its unit counts by sign, which
+  // holds while the tile ring and the output buffer bound it
+  logic signed [7:0] margin;
+  assign margin = unit_margin;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (margin >= -int'(TILE_BLOCKS)) && (margin <= int'(TILE_BLOCKS + OUT_BLOCKS)))
+  else $error("units answered %0d apart from the unit being written", margin);
+
   // Output tokens follow operations one to one
   assert property (@(posedge clk) disable iff (!rst_n)
       output_token_push |-> ctrl_mac_op_valid && mac_ctrl_op_ready &&
@@ -243,5 +253,6 @@ bind apy_rns_ctrl apy_rns_ctrl_sva u_ctrl_sva (
     .unit_token_ready  (op_read_token_ready),
     .output_token_push (op_write_token_valid),
     .output_token_ready(write_op_token_ready),
+    .unit_margin       (u_write_walk.unit_margin),
     .*
 );
