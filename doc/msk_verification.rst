@@ -220,8 +220,12 @@ its words) and ``figures.txt`` (the jobs of each figure,
 and for a store-rate figure its address range and write beats). A cycle watchdog ends a test at
 the model's cycle budget. The testbench registers above the engine's are
 ``0x10048`` (entropy gap: fixed cycles in [15:0], random extra in [31:16]),
-``0x1004C`` (entropy limit in words since reset, all ones for none) and
-``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]).
+``0x1004C`` (entropy limit in words since reset, all ones for none),
+``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]) and
+``0x10054`` (read mark: writing 1 arms it for the address range last written
+to the watch registers, and bit 31 reads 1 once an AR handshake in that range
+has been seen). A script times a register access from a job's first data
+read by polling the read mark and then waiting.
 
 The share-separation rule for storage inside the block (no register, buffer
 entry or RAM word holds share 1 of a coefficient right after share 0) cannot

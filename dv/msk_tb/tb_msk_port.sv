@@ -111,7 +111,16 @@ module tb_msk_port (
   longint unsigned group_cycles[int unsigned];
   int unsigned group_seen[int unsigned];
 
+  // First AR handshake inside a range given by the script, for timing a
+  // register access from a job's first data read
+  bit read_mark_armed;
+  bit read_mark_seen;
+  logic [63:0] read_mark_low;
+  logic [63:0] read_mark_high;
+
   initial begin
+    read_mark_armed = 1'b0;
+    read_mark_seen = 1'b0;
     clear();
   end
 
@@ -232,6 +241,13 @@ module tb_msk_port (
 
   function automatic void mark(input int unsigned tag, input int unsigned group);
     mark_group[tag] = group;
+  endfunction
+
+  function automatic void mark_read(input logic [63:0] low, input logic [63:0] high);
+    read_mark_low = low;
+    read_mark_high = high;
+    read_mark_armed = 1'b1;
+    read_mark_seen = 1'b0;
   endfunction
 
   // Address classes
@@ -505,6 +521,11 @@ module tb_msk_port (
           end
         end
         take_ar(m_axi_araddr, int'(m_axi_arlen) + 1);
+        if (read_mark_armed && m_axi_araddr >= read_mark_low && m_axi_araddr <= read_mark_high)
+        begin
+          read_mark_armed = 1'b0;
+          read_mark_seen  = 1'b1;
+        end
       end
 
       if (m_axi_awvalid && m_axi_awready) begin

@@ -37,6 +37,7 @@ module tb_msk_top;
   localparam logic [31:0] TB_ENTROPY_GAP = 32'h1_0048;
   localparam logic [31:0] TB_ENTROPY_LIMIT = 32'h1_004c;
   localparam logic [31:0] TB_CYCLES_MARK = 32'h1_0050;
+  localparam logic [31:0] TB_READ_MARK = 32'h1_0054;
 
   logic clk;
   logic rst_n;
@@ -638,6 +639,12 @@ module tb_msk_top;
       TB_ENTROPY_GAP: u_entropy.set_gap(int'(data[15:0]), int'(data[31:16]));
       TB_ENTROPY_LIMIT: u_entropy.set_limit(longint'(data));
       TB_CYCLES_MARK: u_port.mark(int'(data[31:8]), int'(data[7:0]));
+      TB_READ_MARK: begin
+        if (data != 32'd1 || watch_high < watch_low) begin
+          return 1'b0;
+        end
+        u_port.mark_read(watch_low, watch_high);
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -666,6 +673,8 @@ module tb_msk_top;
       if (!quiet) begin
         note({"host memory: ", u_mem.describe_outstanding()});
       end
+    end else if (address[31:0] == TB_READ_MARK) begin
+      value = {u_port.read_mark_seen, 31'd0};
     end else begin
       ok = 1'b0;
     end

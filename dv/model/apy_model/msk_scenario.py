@@ -9,7 +9,8 @@ from .block import (CONTEXT, REG_CONFIG, REG_ERROR, REG_ID, REG_RELEASE, REG_STA
 from .isa import OP_HLOAD, OP_HSTORE, STATUS_DESC_ERROR, STATUS_OK, Completion
 from .memory import AmbiguousTest
 from .msk import MaskedCore, MaskedDescriptor, MaskedOutcome, MaskUnit
-from .scenario import Job, Scenario
+from .scenario import (TB_WATCH_HIGH_HI, TB_WATCH_HIGH_LO, TB_WATCH_LOW_HI, TB_WATCH_LOW_LO,
+                       Job, Scenario)
 
 MSK_ID_VALUE = 0x41504D4B
 VERSION = 0x01
@@ -23,6 +24,8 @@ HIDDEN_CONTEXT = 1
 TB_ENTROPY_GAP = 0x10048
 TB_ENTROPY_LIMIT = 0x1004C
 TB_CYCLES_MARK = 0x10050
+TB_READ_MARK = 0x10054
+TB_READ_SEEN = 1 << 31
 UNLIMITED = 0xFFFFFFFF
 
 
@@ -99,6 +102,11 @@ class MaskedBlock(Block):
 
     def _release(self, context):
         self.log.append(f"release {context}: ignored")
+
+    def _abort(self, ring_index):
+        # An invalid descriptor completes DESC_ERROR whether the abort meets it or not
+        self.in_flight = [job for job in self.in_flight if job.ring != ring_index or job.valid]
+        super()._abort(ring_index)
 
     # Jobs
 
@@ -244,10 +252,13 @@ class MaskedScenario(Scenario):
     def submit(self, ring, jobs, fate=None, partial=False, maybe=False, waiting=False):
         """Queue jobs as the engine's scenario does.
 
-        With waiting, the jobs are aborted while they wait for keys, before
-        their first issue (fate must be "abort").
+        With waiting, the jobs are aborted before their first issue, while
+        they wait for keys or behind the running job (fate must be "abort").
+        Invalid descriptors never start, so they may be queued with maybe
+        whatever the keys.
         """
-        if maybe and fate != "reset" and not self.block.unit.free:
+        valid = any(job.descriptor.error() is None for job in jobs)
+        if maybe and fate != "reset" and valid and not self.block.unit.free:
             raise AmbiguousTest("a job that may not be fetched leaves the keys unknown")
         if waiting and fate != "abort":
             raise ValueError("only an abort meets a job waiting for keys")
@@ -359,6 +370,18 @@ class MaskedScenario(Scenario):
         self.comment(f"host memory answers every burst after {latency} cycles")
         self.memory_profile(0)
         self.delay_range(0, (1 << 64) - 1, latency)
+
+    def mark_read(self, low, high):
+        """The testbench notes the first AR handshake to low..high from here on."""
+        self.tb_write(TB_WATCH_LOW_LO, low)
+        self.tb_write(TB_WATCH_LOW_HI, low >> 32)
+        self.tb_write(TB_WATCH_HIGH_LO, high)
+        self.tb_write(TB_WATCH_HIGH_HI, high >> 32)
+        self.tb_write(TB_READ_MARK, 1)
+
+    def wait_marked_read(self, timeout=20000):
+        """Wait for the read that mark_read named; the next command follows within a cycle."""
+        self.poll(TB_READ_MARK, TB_READ_SEEN, TB_READ_SEEN, timeout)
 
     def poll_status(self, expect, mask, timeout=20000):
         self.poll(REG_STATUS, expect, mask, timeout)
