@@ -42,6 +42,11 @@ end ``OK`` (``ABORTED`` included) or if ``RESEED_INTERVAL`` jobs (0 taken as 1)
 have started under them. Every reset starts a new list of entropy words, so
 words the block took ahead of a reset never shift the model.
 
+A job that meets a bus error and an illegal instruction completes
+``BUS_ERROR``, whichever the block met first. So the model stops at an
+illegal instruction after a failing transfer, or before a transform when the
+seeds fail, and reports the bus error with its own index.
+
 Some outcomes depend on timing, and unless a test leaves its masks to timing
 (below) the model refuses to build a test that meets one (``AmbiguousTest``):
 
@@ -49,9 +54,7 @@ Some outcomes depend on timing, and unless a test leaves its masks to timing
   transform may already have issued. Whether that job started decides whether
   the keys drop, so every mask taken afterwards in the same reset period is
   refused. The same holds for a program beat other than the first. A program
-  whose first beat fails starts nothing. A seed error in a program whose
-  first instruction is ``ILLEGAL`` is refused, because either can be
-  reported.
+  whose first beat fails starts nothing.
 * Jobs of two rings queued at the same time, unless neither takes masks and
   ``RESEED_INTERVAL`` is 1. Their start order depends on timing, and it
   decides which masks each job takes and when the keys drop.
@@ -97,10 +100,10 @@ runs the source dry. An entropy limit is refused in such a period.
 With ``free_masks()`` the model accepts jobs of several rings side by side at
 any interval, masks taken after a seed or program error whose start is open,
 and masked jobs that may or may not be fetched before their ring stops. It
-still refuses the seed error beside an ``ILLEGAL`` first instruction, the
-``HSTORE`` after a failing transfer, a program or seeds that an earlier job
-may still write or that hold marked stores, and a public load (shares = 1) of
-a marked share, whose value alone the specification leaves open.
+still refuses the ``HSTORE`` after a failing transfer, a program or seeds
+that an earlier job may still write or that hold marked stores, and a public
+load (shares = 1) of a marked share, whose value alone the specification
+leaves open.
 
 Checks of the model
 -------------------
@@ -157,7 +160,8 @@ Checks of the model
        aborted job, and its end at reset
    * - descriptor, instructions, errors, registers, completion record
      - every ``DESC_ERROR`` and ``ILLEGAL`` kind, the field layout, bus errors
-       in each transfer, register values, the record's words and cycle count
+       in each transfer, a bus error with an illegal instruction behind it,
+       register values, the record's words and cycle count
    * - vectors
      - every Mask test case builds and its files parse
 

@@ -709,16 +709,45 @@ def test_bus_errors():
     share1 = job.buffers[1] + job.descriptor.share_offset
     assert job.buffers[1] in beats and share1 in beats and share1 + 224 in beats
     assert s.block.completions[-1][1].status == STATUS_BUS_ERROR
-    # Seeds, with a transform first: the transform is ILLEGAL at 0, which races the error
+    # Seeds, with a transform first: the transform is ILLEGAL at 0, and the
+    # bus error is reported over it. Nothing issued, so the keys stay.
     s = keying_scenario(4)
     job = refresh_job(s, program=[NTT(0), HSTORE(0, 1)])
     s.error_range(job.descriptor.seed_addr + 480, job.descriptor.seed_addr + 511)
+    s.submit(0, [job])
+    s.wait(0)
+    record = s.block.completions[-1][1]
+    assert (record.status, record.index) == (STATUS_BUS_ERROR, 0)
+    assert s.block.unit.keyings == 0 and not s.block.core.last.issue_unknown
+    # Data write in share 0, then illegal instructions: BUS_ERROR with the
+    # store's index, whichever the block met first
+    for tail in ([RAW(0x00)], [RAW(0x06)], [PADD(1, 0, 0), RAW(0x00)], [NTT(2)]):
+        s = keying_scenario(4)
+        job = refresh_job(s, program=[HLOAD(0, 0), HSTORE(0, 1)] + tail)
+        s.error_range(job.buffers[1] + 64, job.buffers[1] + 95, 2)
+        s.submit(0, [job])
+        s.wait(0)
+        record = s.block.completions[-1][1]
+        assert (record.status, record.index) == (STATUS_BUS_ERROR, 1), tail
+        assert s.block.unit.keyings == 1 and not s.block.unit.keyed
+    # A data read error ahead of an illegal instruction
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), RAW(0x00)])
+    s.error_range(job.buffers[0] + 32, job.buffers[0] + 63, 3)
+    s.submit(0, [job])
+    s.wait(0)
+    record = s.block.completions[-1][1]
+    assert (record.status, record.index) == (STATUS_BUS_ERROR, 0)
+    # A store that may issue behind the failing one still races it
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), HSTORE(0, 1), HSTORE(0, 2), RAW(0x00)])
+    s.error_range(job.buffers[1] + 64, job.buffers[1] + 95, 2)
     try:
         s.submit(0, [job])
     except AmbiguousTest:
         pass
     else:
-        raise AssertionError("a seed error and an illegal first instruction were accepted")
+        raise AssertionError("a store behind a failing transfer was accepted")
     # Seeds, with a load first: the job may or may not have issued, so later
     # masks are refused
     s = keying_scenario(4)

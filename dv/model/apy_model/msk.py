@@ -199,6 +199,15 @@ def illegal_reason(instruction, descriptor, written):
     return None
 
 
+def written_before(program, k):
+    """Slots that the instructions ahead of instruction k write."""
+    written = [False] * 3
+    for instruction in program[:k]:
+        for slot in instruction.slots_written():
+            written[slot] = True
+    return written
+
+
 def hazard(first, later):
     """True when the later instruction waits for the first one to end."""
     first_slots = first.slots_read() | first.slots_written()
@@ -371,11 +380,13 @@ class MaskedCore:
             # Instructions ahead of a failing program beat, or any instruction
             # while the seeds fail, may issue before the error returns
             if bad_beat is None:
-                # An instruction that needs twiddles cannot issue before the seeds
+                # An instruction that needs twiddles cannot issue before the
+                # seeds. An illegal one ends the instructions that may issue,
+                # because the bus error is reported over it.
                 stop = next((k for k, instruction in enumerate(program)
-                             if instruction.opcode in (OP_NTT, OP_INTT)), len(program))
-                if program and illegal_reason(program[0], d, [False] * 3):
-                    raise AmbiguousTest("a seed error races an illegal first instruction")
+                             if instruction.opcode in (OP_NTT, OP_INTT)
+                             or illegal_reason(instruction, d, written_before(program, k))),
+                            len(program))
             else:
                 stop = 4 * bad_beat
             self._quiet(program, stop, d)
@@ -519,6 +530,9 @@ class MaskedCore:
         written = list(written or [False] * 3)
         for instruction in program[:stop] if failing is None else program:
             if failing is not None and hazard(failing, instruction):
+                return
+            if failing is not None and illegal_reason(instruction, d, written):
+                # Refused or never reached, the job reports the bus error
                 return
             if instruction.opcode == OP_HSTORE or illegal_reason(instruction, d, written):
                 raise AmbiguousTest(f"a bus error races instruction {instruction}")
