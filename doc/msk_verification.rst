@@ -295,6 +295,12 @@ writes their vectors from the same case with one lane's mask streams.
      - 2
      - SLVERR and DECERR on program, seed, data read (each share) and data
        write (each share)
+   * - ``msk_bus_error_illegal``
+     - 2
+     - SLVERR or DECERR on a write burst of an ``HSTORE`` (either share) with
+       an illegal instruction after it, and a read error with one after the
+       ``HLOAD``. Each job ends ``BUS_ERROR`` with the failing instruction's
+       index
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
@@ -302,6 +308,22 @@ writes their vectors from the same case with one lane's mask streams.
      - 2
      - abort while waiting for keys, ``STATUS`` bits, a job queued behind a
        dry source after reset
+   * - ``msk_abort_next_job``
+     - 2
+     - N = 512, a job aborted 0 to 350 cycles after its first data read (its
+       loads and first store) and 600 to 1,000 cycles after (its last store,
+       issuing and then waiting 400 cycles for its responses) with the
+       ring's next job fetched behind it. One or three jobs end ``OK`` first,
+       so the waiting job takes job slot 0 (the core numbers jobs 0 and 1 in
+       turn from reset). Both end ``ABORTED`` and the ring goes ``IDLE``
+   * - ``msk_abort_next_job_mirror``
+     - 2
+     - the same after none or two jobs, so the running job takes job slot 0
+   * - ``msk_abort_desc_error``
+     - 2
+     - two invalid descriptors, ``ABORT`` 0 to 40 cycles after the doorbell,
+       descriptor reads answered 8, 11 or 14 cycles after their AR. Each
+       completes ``DESC_ERROR`` or is not counted
    * - ``msk_abort_shared_keys``
      - 2
      - interval 4, a started job aborted at three points between jobs that

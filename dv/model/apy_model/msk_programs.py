@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from .block import REG_IRQ_ENABLE, REG_IRQ_STATUS
+from .block import CQ_TAIL, REG_IRQ_ENABLE, REG_IRQ_STATUS, SQ_HEAD, ring_register
 from .msk import HLOAD, HSTORE, INTT, NTT, PADD, PMUL, PSUB, REFRESH, UNMASK
 
 
@@ -244,3 +244,70 @@ def ring_round(scenario, rings, jobs_per_ring, log2n_range=(6, 10)):
     scenario.write(REG_IRQ_ENABLE, 0)
     for ring in rings:
         scenario.disable_ring(ring)
+
+
+def load_store_job(scenario, log2n, q, store_delay=0):
+    """Two masked loads, a store, PMUL and a store; buffer 0 holds a at 0 and b at 4N.
+
+    With store_delay, host memory answers the last store's bursts that many
+    cycles after their last beat.
+    """
+    n = 1 << log2n
+    program = [HLOAD(0, 0, 0), HLOAD(1, 0, 4 * n), HSTORE(0, 1, 0), PMUL(2, 0, 1),
+               HSTORE(2, 1, 4 * n)]
+    job = scenario.masked_job(log2n, program, q=q)
+    for offset in (0, 4 * n):
+        scenario.place_secret(job, 0, offset, scenario.residues(n, q))
+    if store_delay:
+        for share in range(2):
+            low = job.buffers[1] + 4 * n + share * job.descriptor.share_offset
+            scenario.delay_range(low, low + 4 * n - 1, store_delay)
+    return job
+
+
+STORE_DELAY = 400
+
+
+def abort_next_job_script(scenario, delays, before_counts, ring=0, log2n=9, q=8380417):
+    """Abort a running job in its loads or stores while the ring's next job waits behind it.
+
+    Each round starts from reset, lets before jobs end OK (taken in turn from
+    before_counts), then aborts the next job delay cycles after its first
+    data read. The core numbers jobs 0 and 1 in turn from reset, so an odd
+    count leaves the waiting job in job slot 0. RESEED_INTERVAL is 4 in
+    every third round and 1 otherwise.
+
+    Host memory answers at once, except that the write responses of each
+    job's last store come 400 cycles late. Counted from the running job's
+    first data read, its loads and first store then issue in cycles 0 to
+    450, its PMUL runs until about 620, its last store issues until about
+    780 and the job ends near 1,200.
+    """
+    n = 1 << log2n
+    for index, delay in enumerate(delays):
+        if index:
+            scenario.reset()
+        scenario.memory_profile(0)
+        scenario.clear_delays()
+        scenario.setup_ring(ring, size=3)
+        scenario.reseed_interval(4 if index % 3 == 2 else 1)
+        before = before_counts[index % len(before_counts)]
+        if before:
+            scenario.submit(ring, [load_store_job(scenario, log2n, q, STORE_DELAY)
+                                   for _ in range(before)])
+            scenario.wait(ring)
+
+        running = load_store_job(scenario, log2n, q, STORE_DELAY)
+        waiting = load_store_job(scenario, log2n, q, STORE_DELAY)
+        scenario.mark_read(running.buffers[0], running.buffers[0] + 4 * n - 1)
+        scenario.submit(ring, [running], fate="abort", partial=True)
+        scenario.submit(ring, [waiting], fate="abort", waiting=True)
+        scenario.watch(ring)
+        scenario.wait_marked_read()
+        scenario.idle(delay)
+        scenario.abort(ring)
+        scenario.idle(300)
+        scenario.arm_watch(ring)
+        scenario.wait_idle(ring)
+        scenario.read(ring_register(ring, SQ_HEAD), 0xFFFF)
+        scenario.read(ring_register(ring, CQ_TAIL), 0xFFFF)
