@@ -91,10 +91,12 @@ drives only the entries' enables.
 The head is handed to the core when the core has room for it, the
 descriptor passed its checks and its ring is not aborting. A descriptor
 that failed its checks, or whose ring is aborting, is refused instead once
-no job is live in the core, and its completion (``DESC_ERROR`` or
-``ABORTED``) is pushed into the completion queue in the cycle it leaves, so
-completions keep fetch order. When the ring of a live job starts
-aborting, the DMA is told in that cycle and the core in the next (*Abort*).
+no job is live in the core, and its completion is pushed into the completion
+queue in the cycle it leaves, so completions keep fetch order. The
+completion is ``DESC_ERROR`` for a descriptor that failed its checks, also
+when its ring is aborting, and ``ABORTED`` otherwise. When the ring of a live
+job starts aborting, the DMA is told in that cycle and the core in the next
+(*Abort*).
 
 Masked core
 -----------
@@ -323,7 +325,8 @@ Checkers
        tags of the beats and asks taken by each target port
    * - ``apy_msk_ctrl_sva``
      - ``apy_msk_ctrl``
-     - completions in fetch order, refused descriptors behind every live job,
+     - completions in fetch order, refused descriptors behind every live job
+       and their status,
        no fetched descriptor meeting a full queue, aborts of live jobs only,
        the keying policy
    * - ``apy_msk_top_sva``

@@ -204,7 +204,8 @@ module apy_msk_ctrl
   assign desc_bad = desc_head.bad;
   assign desc_aborted = ring_aborting[desc_head.ring];
 
-  // A refused descriptor completes only behind every job ahead of it
+  // A refused descriptor completes only behind every job ahead of it. An
+  // invalid one completes DESC_ERROR also when its ring is aborting.
   assign desc_refuse = desc_valid && (desc_bad || desc_aborted) && (live_q == '0) && cq_push_ready;
   assign desc_hand = ctrl_core_job_valid && core_ctrl_job_ready;
   assign desc_pop = desc_refuse || desc_hand;
@@ -292,7 +293,7 @@ module apy_msk_ctrl
     end else begin
       cq_push_entry.ring    = desc_head.ring;
       cq_push_entry.job_tag = desc.job_tag;
-      cq_push_entry.status  = desc_aborted ? STATUS_ABORTED : STATUS_DESC_ERROR;
+      cq_push_entry.status  = desc_bad ? STATUS_DESC_ERROR : STATUS_ABORTED;
     end
   end
 

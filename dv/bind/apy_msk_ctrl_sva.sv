@@ -14,6 +14,7 @@ module apy_msk_ctrl_sva
     input logic               desc_pop,
     input logic               desc_refuse,
     input logic               desc_aborted,
+    input logic               desc_bad,
     input logic [       31:0] desc_tag,
     input logic [        1:0] live,
     input logic               ctrl_core_job_valid,
@@ -65,6 +66,13 @@ module apy_msk_ctrl_sva
 
   assert property (@(posedge clk) disable iff (!rst_n) !(desc_refuse && end_fire))
   else $error("two completions in one cycle");
+
+  // A refused descriptor that failed its checks is a descriptor error, also
+  // on an aborting ring
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_refuse |->
+      (cq_push_entry.status == (desc_bad ? STATUS_DESC_ERROR : STATUS_ABORTED)))
+  else $error("refused descriptor completed with the wrong status");
 
   // An offer to the core holds until taken, unless its ring starts aborting,
   // which withdraws it so that the descriptor is refused instead
@@ -122,6 +130,7 @@ bind apy_msk_ctrl apy_msk_ctrl_sva u_msk_ctrl_sva (
     .desc_pop              (desc_pop),
     .desc_refuse           (desc_refuse),
     .desc_aborted          (desc_aborted),
+    .desc_bad              (desc_bad),
     .desc_tag              (desc.job_tag),
     .live                  (live_q),
     .ctrl_core_job_valid   (ctrl_core_job_valid),
