@@ -290,9 +290,17 @@ job leaves with strobes after the abort. An abort of a job stops its walks
 between bursts. Its queued commands leave
 their queues unserved, its R beats are dropped with their credits returned,
 and its write bursts already asked for still issue and finish with WSTRB
-and WDATA zero. The DMA answers
-the core once nothing of the job is in flight, and it takes no new command
-meanwhile.
+and WDATA zero. The DMA takes no new command while an abort is open.
+
+The DMA answers the core once nothing of that job is in flight. Each half
+counts the work of each job: the read half a walk, the bursts whose last R
+beat has not come and the landed flits not yet sent to a port, and the
+write half a walk, the bursts whose B has not come and the notices not yet
+sent. The asks and W beats of a write burst all come before its B, so the
+burst count covers them. The answer never waits for the other job's work.
+That matters when both jobs in the core belong to the aborting ring: the
+halted job's walk stays in its walker until its own abort stops it, and the
+sequencer sends the two aborts one at a time, in either order.
 
 Keying
 ------
@@ -320,9 +328,10 @@ Checkers
    * - ``apy_msk_dma_sva``
      - ``apy_msk_dma``
      - AXI handshakes and burst shapes, no W gap inside a burst, FIFO and
-       credit bounds, share order of loads and stores, the shadow tag (share,
-       beat) of the R register, the answer FIFO and the W register, and the
-       tags of the beats and asks taken by each target port
+       credit bounds, each job's work counts against the FIFOs, share order
+       of loads and stores, the shadow tag (share, beat) of the R register,
+       the answer FIFO and the W register, and the tags of the beats and
+       asks taken by each target port
    * - ``apy_msk_ctrl_sva``
      - ``apy_msk_ctrl``
      - completions in fetch order, refused descriptors behind every live job

@@ -3,8 +3,8 @@
 // requests of the read and the write half, one control transfer at a time. A
 // load becomes two read requests, share 0 and then share 1 (or its zero fill),
 // and a two-share store two write requests. Landing credits of both target
-// ports are kept here, and an abort stops its job's walks and waits for the
-// job's transfers to drain.
+// ports are kept here, and an abort stops its job's walks and waits for that
+// job's own transfers to drain, whatever the other job is doing.
 module apy_msk_dma
   import apy_pkg::*;
   import apy_msk_pkg::*;
@@ -102,8 +102,8 @@ module apy_msk_dma
   logic wr_req_valid;
   logic wr_req_ready;
   msk_write_req_t wr_req;
-  logic rd_busy;
-  logic wr_busy;
+  logic [JOBS-1:0] rd_job_busy;
+  logic [JOBS-1:0] wr_job_busy;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -169,10 +169,12 @@ module apy_msk_dma
     end
   end
 
-  // Abort of one job at a time, done once nothing of the job is in flight
+  // Abort of one job at a time, done once nothing of that job is in flight.
+  // The other job's work is never waited for, because it may belong to the
+  // same aborting ring and be halted until its own abort comes.
   assign stop_any = |stop_q;
   assign stop_id = stop_q[1];
-  assign stop_done = stop_any && !rd_busy && !wr_busy && !second_q
+  assign stop_done = stop_any && !rd_job_busy[stop_id] && !wr_job_busy[stop_id]
       && !(core_dma_cmd_valid && (core_dma_cmd.job_id == stop_id))
       && !(core_dma_seed_valid && (core_dma_seed.job_id == stop_id));
 
@@ -323,7 +325,7 @@ module apy_msk_dma
       .land_release (rd_land_release),
       .job_stop     (stop_q),
       .job_halt     (job_halt),
-      .busy         (rd_busy),
+      .job_busy     (rd_job_busy),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -355,7 +357,7 @@ module apy_msk_dma
       .land_reserve  (wr_land_reserve),
       .job_stop      (stop_q),
       .job_halt      (job_halt),
-      .busy          (wr_busy),
+      .job_busy      (wr_job_busy),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),

@@ -5,7 +5,8 @@
 // in flight. R data returns in AR order on ID 0, so every beat belongs to the
 // head of the route FIFO and is registered once before it is routed. Share 1
 // of a load, or its zero fill, starts only once share 0 has left the DMA and
-// share 0's target port has popped every flit.
+// share 0's target port has popped every flit. Work in flight is counted per
+// job, so an abort of one job waits only for that job's bursts and flits.
 module apy_msk_dma_rd
   import apy_pkg::*;
   import apy_msk_pkg::*;
@@ -23,10 +24,10 @@ module apy_msk_dma_rd
     input  logic                                   share0_idle,
     output logic          [SHARES-1:0][LAND_W-1:0] land_reserve,
     output logic          [SHARES-1:0][       1:0] land_release,
-    // jobs under abort, and read work in flight
+    // jobs under abort, and read work in flight of each job
     input  logic          [       1:0]             job_stop,
     input  logic          [       1:0]             job_halt,
-    output logic                                   busy,
+    output logic          [       1:0]             job_busy,
     // AXI4 read channels
     output logic          [       3:0]             m_axi_arid,
     output logic          [      63:0]             m_axi_araddr,
@@ -60,6 +61,8 @@ module apy_msk_dma_rd
 
   localparam int unsigned ROUTE_COUNT_W = $clog2(MSK_BURSTS + 1);
   localparam int unsigned FLIT_COUNT_W = $clog2(FLIT_DEPTH + 1);
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOB_FLIT_W = $clog2(SHARES * FLIT_DEPTH + 1);
 
   // One burst in flight
   typedef struct packed {
@@ -135,14 +138,20 @@ module apy_msk_dma_rd
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [       SHARES-1:0]                   pending_push_ready;
+  logic          [       SHARES-1:0][FLIT_COUNT_W-1:0] pending_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [       SHARES-1:0]                   pending_valid;
   pending_t      [       SHARES-1:0]                   pending_head;
   logic          [       SHARES-1:0]                   pending_pop;
-  logic          [       SHARES-1:0][FLIT_COUNT_W-1:0] pending_count;
   logic          [       SHARES-1:0]                   notice_phase_q;
   logic          [       SHARES-1:0]                   flit_valid_q;
   flit_t         [       SHARES-1:0]                   flit_q;
+
+  // Work in flight of each job
+  logic          [         JOBS-1:0][ROUTE_COUNT_W-1:0] job_routes_q;
+  logic          [         JOBS-1:0][   JOB_FLIT_W-1:0] job_flits_q;
+  logic          [         JOBS-1:0]                   job_flit_out;
+  logic          [         JOBS-1:0]                   job_walk;
 
   // Control responses
   logic                                                ctl_rsp_valid_q;
@@ -445,7 +454,36 @@ module apy_msk_dma_rd
   assign ctl_rsp_valid = ctl_rsp_valid_q;
   assign ctl_rsp = ctl_rsp_q;
 
-  assign busy = current_valid_q || (route_count != '0) || r_valid_q || (pending_count != '0)
-      || (notice_phase_q != '0) || (flit_valid_q != '0);
+  // Work in flight of each job: the walk, its bursts until their last R beat,
+  // and its flits until they leave the flit register. A beat in the R register
+  // belongs to a burst still counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_routes_q <= '0;
+      job_flits_q  <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        job_routes_q[j] <= job_routes_q[j]
+            + ROUTE_COUNT_W'(burst_fire && !burst_ctl && (current_q.job_id == 1'(j)))
+            - ROUTE_COUNT_W'(route_pop && (route_head.kind != READ_CTL)
+            && (route_head.job_id == 1'(j)));
+        job_flits_q[j] <= job_flits_q[j]
+            + JOB_FLIT_W'(pending_push[0] && (pending_push_data[0].job_id == 1'(j)))
+            + JOB_FLIT_W'(pending_push[1] && (pending_push_data[1].job_id == 1'(j)))
+            - JOB_FLIT_W'(pending_pop[0] && (pending_head[0].job_id == 1'(j)))
+            - JOB_FLIT_W'(pending_pop[1] && (pending_head[1].job_id == 1'(j)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      job_walk[j] = current_valid_q && !burst_ctl && (current_q.job_id == 1'(j));
+      job_flit_out[j] = (flit_valid_q[0] && (flit_q[0].hdr.job_id == 1'(j)))
+          || (flit_valid_q[1] && (flit_q[1].hdr.job_id == 1'(j)));
+      job_busy[j] = job_walk[j] || (job_routes_q[j] != '0) || (job_flits_q[j] != '0)
+          || job_flit_out[j];
+    end
+  end
 
 endmodule

@@ -6,7 +6,8 @@
 // burst. Share 1 of a store is asked for only after every answer of share 0
 // has arrived, so W carries all of share 0 first. B returns in AW order on ID
 // 0, and a store's notice goes to share 0's port once its last burst is
-// answered.
+// answered. Work in flight is counted per job, so an abort of one job waits
+// only for that job's bursts and notices.
 module apy_msk_dma_wr
   import apy_pkg::*;
   import apy_msk_pkg::*;
@@ -21,10 +22,10 @@ module apy_msk_dma_wr
     // room for one flit in each target port
     input  logic           [SHARES-1:0] land_room,
     output logic           [SHARES-1:0] land_reserve,
-    // jobs under abort, and write work in flight
+    // jobs under abort, and write work in flight of each job
     input  logic           [       1:0] job_stop,
     input  logic           [       1:0] job_halt,
-    output logic                        busy,
+    output logic           [       1:0] job_busy,
     // AXI4 write channels
     output logic           [       3:0] m_axi_awid,
     output logic           [      63:0] m_axi_awaddr,
@@ -70,6 +71,9 @@ module apy_msk_dma_wr
   localparam int unsigned HALF_COUNT_W = $clog2(HALF_DEPTH + 1);
   localparam int unsigned NOTICE_DEPTH = 4;
   localparam int unsigned ISSUE_DEPTH = 4;
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOB_BURST_W = $clog2(ISSUE_DEPTH + MSK_BURSTS + 1);
+  localparam int unsigned JOB_NOTICE_W = $clog2(NOTICE_DEPTH + 1);
 
   // One burst on W, and one waiting for B
   typedef struct packed {
@@ -129,7 +133,6 @@ module apy_msk_dma_wr
   issue_t                                      issue_head;
   logic                                        issue_go;
   logic                                        aw_pop;
-  logic           [ $clog2(ISSUE_DEPTH+1)-1:0] issue_count;
   logic           [             W_COUNT_W-1:0] unclaimed_q;
 
   // Burst orders
@@ -139,14 +142,12 @@ module apy_msk_dma_wr
   logic                                        w_order_valid;
   w_burst_t                                    w_order_head;
   logic                                        w_order_pop;
-  logic           [  $clog2(MSK_BURSTS+1)-1:0] w_order_count;
   logic                                        b_order_ready;
   // B always has its record, so only the bound checker reads this
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                        b_order_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   b_burst_t                                    b_order_head;
-  logic           [  $clog2(MSK_BURSTS+1)-1:0] b_order_count;
 
   // Answers and W
   logic                                        answer_push;
@@ -155,11 +156,15 @@ module apy_msk_dma_wr
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [                       1:0] answer_push_ready;
   logic                                        notice_push_ready;
+  logic           [ $clog2(ISSUE_DEPTH+1)-1:0] issue_count;
+  logic           [  $clog2(MSK_BURSTS+1)-1:0] w_order_count;
+  logic           [  $clog2(MSK_BURSTS+1)-1:0] b_order_count;
+  logic           [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
+  logic           [             W_COUNT_W-1:0] answer_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        answer_valid;
   logic           [                BEAT_W-1:0] answer_head;
   logic                                        answer_pop;
-  logic           [             W_COUNT_W-1:0] answer_count;
   logic                                        answer_push_side_q;
   logic                                        answer_pop_side_q;
   logic                                        w_beat_ready;
@@ -179,9 +184,13 @@ module apy_msk_dma_wr
   logic                                        notice_valid;
   notice_t                                     notice_head;
   logic                                        notice_send;
-  logic           [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
   logic                                        ctl_done_valid_q;
   logic                                        ctl_done_error_q;
+
+  // Work in flight of each job
+  logic           [                  JOBS-1:0] job_walk;
+  logic           [  JOBS-1:0][JOB_BURST_W-1:0] job_bursts_q;
+  logic           [ JOBS-1:0][JOB_NOTICE_W-1:0] job_notices_q;
 
   // A store's half waits until every earlier ask is answered. So share 1 of a
   // store follows all of share 0, and the two target ports never answer in
@@ -554,7 +563,30 @@ module apy_msk_dma_wr
       .count     (notice_count)
   );
 
-  assign busy = current_valid_q || (asked_q != '0) || (w_order_count != '0) || (b_order_count != '0)
-      || (answer_count != '0) || (notice_count != '0) || (issue_count != '0) || w_valid_q;
+  // Work in flight of each job: the walk, its bursts until their B, and its
+  // notices until they are sent. A burst's asks are answered before its AW and
+  // its W beats leave before its B, so the burst count covers them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_bursts_q  <= '0;
+      job_notices_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        job_bursts_q[j] <= job_bursts_q[j]
+            + JOB_BURST_W'(burst_fire && !current_q.ctl && (current_q.job_id == 1'(j)))
+            - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)));
+        job_notices_q[j] <= job_notices_q[j]
+            + JOB_NOTICE_W'(notice_push && (notice_push_data.job_id == 1'(j)))
+            - JOB_NOTICE_W'(notice_send && (notice_head.job_id == 1'(j)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      job_walk[j] = current_valid_q && !current_q.ctl && (current_q.job_id == 1'(j));
+      job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0);
+    end
+  end
 
 endmodule

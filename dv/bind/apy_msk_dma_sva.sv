@@ -82,7 +82,21 @@ module apy_msk_dma_sva
     input logic           [         SHARES-1:0]             dma_core_req_valid,
     input flit_t          [         SHARES-1:0]             dma_core_req_flit,
     // landing credits
-    input logic           [         SHARES-1:0][LAND_W-1:0] land_used
+    input logic           [         SHARES-1:0][LAND_W-1:0] land_used,
+    // work in flight of each job, and the FIFOs it is counted against
+    input logic           [                1:0][       4:0] rd_job_routes,
+    input logic           [                1:0][       4:0] rd_job_flits,
+    input logic           [                4:0]             route_count,
+    input logic           [         SHARES-1:0][       3:0] pending_count,
+    input logic           [                1:0][       4:0] wr_job_bursts,
+    input logic           [                1:0][       2:0] wr_job_notices,
+    input logic           [                1:0]             wr_job_busy,
+    input logic           [                2:0]             issue_count,
+    input logic           [                4:0]             w_order_count,
+    input logic           [                4:0]             b_order_count,
+    input logic           [                2:0]             notice_count,
+    input logic           [                5:0]             answer_count,
+    input logic           [                5:0]             asked
 );
 
   typedef struct packed {
@@ -160,6 +174,33 @@ module apy_msk_dma_sva
     assert property (@(posedge clk) disable iff (!rst_n) 32'(land_used[s]) <= MSK_LAND_DEPTH)
     else $error("landing credits of a target port overdrawn");
   end
+
+  // Work in flight of each job adds up to what the FIFOs hold. Control
+  // bursts share the route, issue and B FIFOs and are not counted per job.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(rd_job_routes[0]) + 6'(rd_job_routes[1])) <= 6'(route_count))
+  else $error("read bursts of the jobs exceed the route FIFO");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(rd_job_flits[0]) + 6'(rd_job_flits[1])) == (6'(pending_count[0]) + 6'(pending_count[1])))
+  else $error("pending flits of the jobs differ from the pending FIFOs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(wr_job_bursts[0]) + 6'(wr_job_bursts[1])) <= (6'(issue_count) + 6'(b_order_count)))
+  else $error("write bursts of the jobs exceed the issue and B FIFOs");
+
+  assert property (@(posedge clk) disable iff (!rst_n) w_order_count <= b_order_count)
+  else $error("W order holds a burst that B order does not");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (4'(wr_job_notices[0]) + 4'(wr_job_notices[1])) == 4'(notice_count))
+  else $error("store notices of the jobs differ from the notice FIFO");
+
+  // Asks and answers belong to counted bursts, so none is left once neither
+  // job has write work
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_job_busy == '0) |-> (asked == '0) && (answer_count == '0))
+  else $error("asks or answers left with no write work of either job");
 
   // Share order of loads: no share-1 burst while share-0 beats are due
   logic [9:0] share0_due_q;
@@ -435,5 +476,18 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .ask_share(u_wr.current_q.share),
     .dma_core_req_valid(dma_core_req_valid),
     .dma_core_req_flit(dma_core_req_flit),
-    .land_used(land_used_q)
+    .land_used(land_used_q),
+    .rd_job_routes(u_rd.job_routes_q),
+    .rd_job_flits(u_rd.job_flits_q),
+    .route_count(u_rd.route_count),
+    .pending_count(u_rd.pending_count),
+    .wr_job_bursts(u_wr.job_bursts_q),
+    .wr_job_notices(u_wr.job_notices_q),
+    .wr_job_busy(wr_job_busy),
+    .issue_count(u_wr.issue_count),
+    .w_order_count(u_wr.w_order_count),
+    .b_order_count(u_wr.b_order_count),
+    .notice_count(u_wr.notice_count),
+    .answer_count(u_wr.answer_count),
+    .asked(u_wr.asked_q)
 );
