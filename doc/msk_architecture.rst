@@ -259,6 +259,15 @@ out once its last burst is answered. The error responses of a load or store
 are summed over both shares, from the transfer's first burst, and a
 completion write reports its own response only.
 
+A transfer's notice comes only at its end, behind all of its landed data, so
+the DMA also reports a bus error as soon as it sees one, on
+``dma_core_bus_error`` (one bit per ``job_id``). The bit of job j is high for
+one cycle when an R beat of a program, seed or load burst of job j comes
+back with SLVERR or DECERR, two cycles after the beat on the bus, or when a
+B response of a store burst of job j does, one cycle after the response. A
+job under abort reports nothing, and control transfers report their errors
+in their own responses only. The report carries no data, so it is public.
+
 Share order
 -----------
 

@@ -66,6 +66,8 @@ module apy_msk_dma
     input  logic                        core_dma_abort_valid,
     input  logic                        core_dma_abort_job_id,
     output logic                        dma_core_abort_done,
+    // bus error of a job's transfer, as its response arrives
+    output logic     [       1:0]       dma_core_bus_error,
     // target ports of the core, one per share
     output flit_t    [SHARES-1:0]       dma_core_req_flit,
     output logic     [SHARES-1:0]       dma_core_req_valid,
@@ -104,6 +106,9 @@ module apy_msk_dma
   msk_write_req_t wr_req;
   logic [JOBS-1:0] rd_job_busy;
   logic [JOBS-1:0] wr_job_busy;
+  logic [JOBS-1:0] rd_job_error;
+  logic [JOBS-1:0] wr_job_error;
+  logic [JOBS-1:0] bus_error_q;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -190,6 +195,14 @@ module apy_msk_dma
   end
 
   assign dma_core_abort_done = abort_done_q;
+
+  // Bus errors of both halves, registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_error_q <= '0;
+    else bus_error_q <= rd_job_error | wr_job_error;
+  end
+
+  assign dma_core_bus_error = bus_error_q;
 
   // New bursts and write strobes stop with the ring's abort
   assign job_halt = stop_q | ctrl_dma_job_halt;
@@ -326,6 +339,7 @@ module apy_msk_dma
       .job_stop     (stop_q),
       .job_halt     (job_halt),
       .job_busy     (rd_job_busy),
+      .job_error    (rd_job_error),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -358,6 +372,7 @@ module apy_msk_dma
       .job_stop      (stop_q),
       .job_halt      (job_halt),
       .job_busy      (wr_job_busy),
+      .job_error     (wr_job_error),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),

@@ -24,10 +24,11 @@ module apy_msk_dma_rd
     input  logic                                   share0_idle,
     output logic          [SHARES-1:0][LAND_W-1:0] land_reserve,
     output logic          [SHARES-1:0][       1:0] land_release,
-    // jobs under abort, and read work in flight of each job
+    // jobs under abort, read work in flight and bus errors of each job
     input  logic          [       1:0]             job_stop,
     input  logic          [       1:0]             job_halt,
     output logic          [       1:0]             job_busy,
+    output logic          [       1:0]             job_error,
     // AXI4 read channels
     output logic          [       3:0]             m_axi_arid,
     output logic          [      63:0]             m_axi_araddr,
@@ -483,6 +484,15 @@ module apy_msk_dma_rd
           || (flit_valid_q[1] && (flit_q[1].hdr.job_id == 1'(j)));
       job_busy[j] = job_walk[j] || (job_routes_q[j] != '0) || (job_flits_q[j] != '0)
           || job_flit_out[j];
+    end
+  end
+
+  // Bus errors of each job as their R beats arrive, ahead of the transfer's
+  // notice. A stopped job's beats are dropped and report nothing.
+  always_comb begin
+    job_error = '0;
+    if (r_take && (route_head.kind != READ_CTL) && !r_discard && r_error_q) begin
+      job_error[route_head.job_id] = 1'b1;
     end
   end
 

@@ -22,10 +22,11 @@ module apy_msk_dma_wr
     // room for one flit in each target port
     input  logic           [SHARES-1:0] land_room,
     output logic           [SHARES-1:0] land_reserve,
-    // jobs under abort, and write work in flight of each job
+    // jobs under abort, write work in flight and bus errors of each job
     input  logic           [       1:0] job_stop,
     input  logic           [       1:0] job_halt,
     output logic           [       1:0] job_busy,
+    output logic           [       1:0] job_error,
     // AXI4 write channels
     output logic           [       3:0] m_axi_awid,
     output logic           [      63:0] m_axi_awaddr,
@@ -586,6 +587,15 @@ module apy_msk_dma_wr
     for (int unsigned j = 0; j < JOBS; j++) begin
       job_walk[j] = current_valid_q && !current_q.ctl && (current_q.job_id == 1'(j));
       job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0);
+    end
+  end
+
+  // Bus errors of each job as their B responses arrive, ahead of the store's
+  // notice. A stopped job reports nothing.
+  always_comb begin
+    job_error = '0;
+    if (m_axi_bvalid && !b_order_head.ctl && m_axi_bresp[1] && !job_stop[b_order_head.job_id]) begin
+      job_error[b_order_head.job_id] = 1'b1;
     end
   end
 

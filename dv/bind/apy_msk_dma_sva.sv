@@ -96,7 +96,15 @@ module apy_msk_dma_sva
     input logic           [                4:0]             b_order_count,
     input logic           [                2:0]             notice_count,
     input logic           [                5:0]             answer_count,
-    input logic           [                5:0]             asked
+    input logic           [                5:0]             asked,
+    // early bus-error report
+    input logic           [                1:0]             m_axi_rresp,
+    input logic                                             m_axi_rvalid,
+    input logic           [                1:0]             m_axi_bresp,
+    input logic                                             m_axi_bvalid,
+    input logic                                             dma_core_abort_done,
+    input logic                                             core_dma_abort_job_id,
+    input logic           [                1:0]             dma_core_bus_error
 );
 
   typedef struct packed {
@@ -201,6 +209,47 @@ module apy_msk_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_job_busy == '0) |-> (asked == '0) && (answer_count == '0))
   else $error("asks or answers left with no write work of either job");
+
+  // A bus-error report follows an error response, an R beat two cycles
+  // before or a B response one cycle before
+  logic [1:0] r_error_past_q;
+  logic       b_error_past_q;
+  logic [1:0] error_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_error_past_q <= '0;
+      b_error_past_q <= 1'b0;
+    end else begin
+      r_error_past_q <= {r_error_past_q[0], m_axi_rvalid && m_axi_rresp[1]};
+      b_error_past_q <= m_axi_bvalid && m_axi_bresp[1];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_core_bus_error != '0) |-> r_error_past_q[1] || b_error_past_q)
+  else $error("bus error reported without an error response");
+
+  // No notice of a job reports an error that the job's early report missed.
+  // The flag is kept from the report until the job's abort is answered, which
+  // makes the check weaker for a reused job_id but never wrong.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_seen_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (dma_core_bus_error[j]) error_seen_q[j] <= 1'b1;
+        else if (dma_core_abort_done && (core_dma_abort_job_id == 1'(j))) error_seen_q[j] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < SHARES; p++) begin : g_error_notice
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_core_req_valid[p] && (dma_core_req_flit[p].hdr.ftype == FLIT_NOTICE)
+        && dma_core_req_flit[p].data[0] |-> error_seen_q[dma_core_req_flit[p].hdr.job_id])
+    else $error("error notice without an early bus-error report");
+  end
 
   // Share order of loads: no share-1 burst while share-0 beats are due
   logic [9:0] share0_due_q;
@@ -489,5 +538,12 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .b_order_count(u_wr.b_order_count),
     .notice_count(u_wr.notice_count),
     .answer_count(u_wr.answer_count),
-    .asked(u_wr.asked_q)
+    .asked(u_wr.asked_q),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .dma_core_abort_done(dma_core_abort_done),
+    .core_dma_abort_job_id(core_dma_abort_job_id),
+    .dma_core_bus_error(dma_core_bus_error)
 );

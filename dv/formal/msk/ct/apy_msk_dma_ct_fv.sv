@@ -72,6 +72,7 @@ module apy_msk_dma_ct_fv
   logic [COPIES-1:0] cmd_ready;
   logic [COPIES-1:0] seed_ready;
   logic [COPIES-1:0] abort_done;
+  logic [COPIES-1:0][1:0] bus_error;
   flit_t [COPIES-1:0][SHARES-1:0] req_flit;
   logic [COPIES-1:0][SHARES-1:0] req_valid;
   logic [COPIES-1:0][SHARES-1:0] rsp_credit;
@@ -157,6 +158,7 @@ module apy_msk_dma_ct_fv
         .core_dma_abort_valid (core_dma_abort_valid),
         .core_dma_abort_job_id(abort_job_id),
         .dma_core_abort_done  (abort_done[c]),
+        .dma_core_bus_error   (bus_error[c]),
         .dma_core_req_flit    (req_flit[c]),
         .dma_core_req_valid   (req_valid[c]),
         .core_dma_land_credit (core_dma_land_credit),
@@ -180,6 +182,7 @@ module apy_msk_dma_ct_fv
       assert (cmd_ready[0] == cmd_ready[1]);
       assert (seed_ready[0] == seed_ready[1]);
       assert (abort_done[0] == abort_done[1]);
+      assert (bus_error[0] == bus_error[1]);
     end
     if (TARGET) begin
       assert (req_valid[0] == req_valid[1]);

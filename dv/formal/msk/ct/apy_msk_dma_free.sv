@@ -55,6 +55,7 @@ module apy_msk_dma
     input  logic                        core_dma_abort_valid,
     input  logic                        core_dma_abort_job_id,
     output logic                        dma_core_abort_done,
+    output logic     [       1:0]       dma_core_bus_error,
     output flit_t    [SHARES-1:0]       dma_core_req_flit,
     output logic     [SHARES-1:0]       dma_core_req_valid,
     input  logic     [SHARES-1:0]       core_dma_land_credit,
@@ -102,6 +103,7 @@ module apy_msk_dma
   assign dma_core_cmd_ready = apy_msk_top_ct_fv.dma_shared.cmd_ready;
   assign dma_core_seed_ready = apy_msk_top_ct_fv.dma_shared.seed_ready;
   assign dma_core_abort_done = apy_msk_top_ct_fv.dma_shared.abort_done;
+  assign dma_core_bus_error = apy_msk_top_ct_fv.dma_shared.bus_error;
   assign dma_core_rsp_credit = apy_msk_top_ct_fv.dma_shared.rsp_credit;
 
   // A descriptor beat is public in host memory, and the DMA passes it on as it came, which the

@@ -98,6 +98,7 @@ module apy_msk_dma_pass_fv
       .core_dma_abort_valid (core_dma_abort_valid),
       .core_dma_abort_job_id(core_dma_abort_job_id),
       .dma_core_abort_done  (),
+      .dma_core_bus_error   (),
       .dma_core_req_flit    (req_flit),
       .dma_core_req_valid   (req_valid),
       .core_dma_land_credit (core_dma_land_credit),

@@ -203,6 +203,7 @@ module apy_msk_top_ct_fv
     logic               cmd_ready;
     logic               seed_ready;
     logic               abort_done;
+    logic [1:0]         bus_error;
     logic [SHARES-1:0]  req_valid;
     flit_t [SHARES-1:0] req_flit;
     logic [SHARES-1:0]  rsp_credit;
