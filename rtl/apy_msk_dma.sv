@@ -3,8 +3,8 @@
 // requests of the read and the write half, one control transfer at a time. A
 // load becomes two read requests, share 0 and then share 1 (or its zero fill),
 // and a two-share store two write requests. Landing credits of both target
-// ports are kept here, and an abort stops its job's walks and waits for the
-// job's transfers to drain.
+// ports are kept here, and an abort stops its job's walks and waits for that
+// job's own transfers to drain, whatever the other job is doing.
 module apy_msk_dma
   import apy_pkg::*;
   import apy_msk_pkg::*;
@@ -66,6 +66,8 @@ module apy_msk_dma
     input  logic                        core_dma_abort_valid,
     input  logic                        core_dma_abort_job_id,
     output logic                        dma_core_abort_done,
+    // bus error of a job's transfer, as its response arrives
+    output logic     [       1:0]       dma_core_bus_error,
     // target ports of the core, one per share
     output flit_t    [SHARES-1:0]       dma_core_req_flit,
     output logic     [SHARES-1:0]       dma_core_req_valid,
@@ -102,8 +104,11 @@ module apy_msk_dma
   logic wr_req_valid;
   logic wr_req_ready;
   msk_write_req_t wr_req;
-  logic rd_busy;
-  logic wr_busy;
+  logic [JOBS-1:0] rd_job_busy;
+  logic [JOBS-1:0] wr_job_busy;
+  logic [JOBS-1:0] rd_job_error;
+  logic [JOBS-1:0] wr_job_error;
+  logic [JOBS-1:0] bus_error_q;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -169,10 +174,12 @@ module apy_msk_dma
     end
   end
 
-  // Abort of one job at a time, done once nothing of the job is in flight
+  // Abort of one job at a time, done once nothing of that job is in flight.
+  // The other job's work is never waited for, because it may belong to the
+  // same aborting ring and be halted until its own abort comes.
   assign stop_any = |stop_q;
   assign stop_id = stop_q[1];
-  assign stop_done = stop_any && !rd_busy && !wr_busy && !second_q
+  assign stop_done = stop_any && !rd_job_busy[stop_id] && !wr_job_busy[stop_id]
       && !(core_dma_cmd_valid && (core_dma_cmd.job_id == stop_id))
       && !(core_dma_seed_valid && (core_dma_seed.job_id == stop_id));
 
@@ -188,6 +195,14 @@ module apy_msk_dma
   end
 
   assign dma_core_abort_done = abort_done_q;
+
+  // Bus errors of both halves, registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_error_q <= '0;
+    else bus_error_q <= rd_job_error | wr_job_error;
+  end
+
+  assign dma_core_bus_error = bus_error_q;
 
   // New bursts and write strobes stop with the ring's abort
   assign job_halt = stop_q | ctrl_dma_job_halt;
@@ -323,7 +338,8 @@ module apy_msk_dma
       .land_release (rd_land_release),
       .job_stop     (stop_q),
       .job_halt     (job_halt),
-      .busy         (rd_busy),
+      .job_busy     (rd_job_busy),
+      .job_error    (rd_job_error),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -355,7 +371,8 @@ module apy_msk_dma
       .land_reserve  (wr_land_reserve),
       .job_stop      (stop_q),
       .job_halt      (job_halt),
-      .busy          (wr_busy),
+      .job_busy      (wr_job_busy),
+      .job_error     (wr_job_error),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),
