@@ -91,10 +91,12 @@ drives only the entries' enables.
 The head is handed to the core when the core has room for it, the
 descriptor passed its checks and its ring is not aborting. A descriptor
 that failed its checks, or whose ring is aborting, is refused instead once
-no job is live in the core, and its completion (``DESC_ERROR`` or
-``ABORTED``) is pushed into the completion queue in the cycle it leaves, so
-completions keep fetch order. When the ring of a live job starts
-aborting, the DMA is told in that cycle and the core in the next (*Abort*).
+no job is live in the core, and its completion is pushed into the completion
+queue in the cycle it leaves, so completions keep fetch order. The
+completion is ``DESC_ERROR`` for a descriptor that failed its checks, also
+when its ring is aborting, and ``ABORTED`` otherwise. When the ring of a live
+job starts aborting, the DMA is told in that cycle and the core in the next
+(*Abort*).
 
 Masked core
 -----------
@@ -257,6 +259,15 @@ out once its last burst is answered. The error responses of a load or store
 are summed over both shares, from the transfer's first burst, and a
 completion write reports its own response only.
 
+A transfer's notice comes only at its end, behind all of its landed data, so
+the DMA also reports a bus error as soon as it sees one, on
+``dma_core_bus_error`` (one bit per ``job_id``). The bit of job j is high for
+one cycle when an R beat of a program, seed or load burst of job j comes
+back with SLVERR or DECERR, two cycles after the beat on the bus, or when a
+B response of a store burst of job j does, one cycle after the response. A
+job under abort reports nothing, and control transfers report their errors
+in their own responses only. The report carries no data, so it is public.
+
 Share order
 -----------
 
@@ -288,9 +299,17 @@ job leaves with strobes after the abort. An abort of a job stops its walks
 between bursts. Its queued commands leave
 their queues unserved, its R beats are dropped with their credits returned,
 and its write bursts already asked for still issue and finish with WSTRB
-and WDATA zero. The DMA answers
-the core once nothing of the job is in flight, and it takes no new command
-meanwhile.
+and WDATA zero. The DMA takes no new command while an abort is open.
+
+The DMA answers the core once nothing of that job is in flight. Each half
+counts the work of each job: the read half a walk, the bursts whose last R
+beat has not come and the landed flits not yet sent to a port, and the
+write half a walk, the bursts whose B has not come and the notices not yet
+sent. The asks and W beats of a write burst all come before its B, so the
+burst count covers them. The answer never waits for the other job's work.
+That matters when both jobs in the core belong to the aborting ring: the
+halted job's walk stays in its walker until its own abort stops it, and the
+sequencer sends the two aborts one at a time, in either order.
 
 Keying
 ------
@@ -318,12 +337,14 @@ Checkers
    * - ``apy_msk_dma_sva``
      - ``apy_msk_dma``
      - AXI handshakes and burst shapes, no W gap inside a burst, FIFO and
-       credit bounds, share order of loads and stores, the shadow tag (share,
-       beat) of the R register, the answer FIFO and the W register, and the
-       tags of the beats and asks taken by each target port
+       credit bounds, each job's work counts against the FIFOs, share order
+       of loads and stores, the shadow tag (share, beat) of the R register,
+       the answer FIFO and the W register, and the tags of the beats and
+       asks taken by each target port
    * - ``apy_msk_ctrl_sva``
      - ``apy_msk_ctrl``
-     - completions in fetch order, refused descriptors behind every live job,
+     - completions in fetch order, refused descriptors behind every live job
+       and their status,
        no fetched descriptor meeting a full queue, aborts of live jobs only,
        the keying policy
    * - ``apy_msk_top_sva``

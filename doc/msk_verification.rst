@@ -42,6 +42,11 @@ end ``OK`` (``ABORTED`` included) or if ``RESEED_INTERVAL`` jobs (0 taken as 1)
 have started under them. Every reset starts a new list of entropy words, so
 words the block took ahead of a reset never shift the model.
 
+A job that meets a bus error and an illegal instruction completes
+``BUS_ERROR``, whichever the block met first. So the model stops at an
+illegal instruction after a failing transfer, or before a transform when the
+seeds fail, and reports the bus error with its own index.
+
 Some outcomes depend on timing, and unless a test leaves its masks to timing
 (below) the model refuses to build a test that meets one (``AmbiguousTest``):
 
@@ -49,9 +54,7 @@ Some outcomes depend on timing, and unless a test leaves its masks to timing
   transform may already have issued. Whether that job started decides whether
   the keys drop, so every mask taken afterwards in the same reset period is
   refused. The same holds for a program beat other than the first. A program
-  whose first beat fails starts nothing. A seed error in a program whose
-  first instruction is ``ILLEGAL`` is refused, because either can be
-  reported.
+  whose first beat fails starts nothing.
 * Jobs of two rings queued at the same time, unless neither takes masks and
   ``RESEED_INTERVAL`` is 1. Their start order depends on timing, and it
   decides which masks each job takes and when the keys drop.
@@ -97,10 +100,10 @@ runs the source dry. An entropy limit is refused in such a period.
 With ``free_masks()`` the model accepts jobs of several rings side by side at
 any interval, masks taken after a seed or program error whose start is open,
 and masked jobs that may or may not be fetched before their ring stops. It
-still refuses the seed error beside an ``ILLEGAL`` first instruction, the
-``HSTORE`` after a failing transfer, a program or seeds that an earlier job
-may still write or that hold marked stores, and a public load (shares = 1) of
-a marked share, whose value alone the specification leaves open.
+still refuses the ``HSTORE`` after a failing transfer, a program or seeds
+that an earlier job may still write or that hold marked stores, and a public
+load (shares = 1) of a marked share, whose value alone the specification
+leaves open.
 
 Checks of the model
 -------------------
@@ -157,7 +160,8 @@ Checks of the model
        aborted job, and its end at reset
    * - descriptor, instructions, errors, registers, completion record
      - every ``DESC_ERROR`` and ``ILLEGAL`` kind, the field layout, bus errors
-       in each transfer, register values, the record's words and cycle count
+       in each transfer, a bus error with an illegal instruction behind it,
+       register values, the record's words and cycle count
    * - vectors
      - every Mask test case builds and its files parse
 
@@ -220,8 +224,12 @@ its words) and ``figures.txt`` (the jobs of each figure,
 and for a store-rate figure its address range and write beats). A cycle watchdog ends a test at
 the model's cycle budget. The testbench registers above the engine's are
 ``0x10048`` (entropy gap: fixed cycles in [15:0], random extra in [31:16]),
-``0x1004C`` (entropy limit in words since reset, all ones for none) and
-``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]).
+``0x1004C`` (entropy limit in words since reset, all ones for none),
+``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]) and
+``0x10054`` (read mark: writing 1 arms it for the address range last written
+to the watch registers, and bit 31 reads 1 once an AR handshake in that range
+has been seen). A script times a register access from a job's first data
+read by polling the read mark and then waiting.
 
 The share-separation rule for storage inside the block (no register, buffer
 entry or RAM word holds share 1 of a coefficient right after share 0) cannot
@@ -287,6 +295,12 @@ writes their vectors from the same case with one lane's mask streams.
      - 2
      - SLVERR and DECERR on program, seed, data read (each share) and data
        write (each share)
+   * - ``msk_bus_error_illegal``
+     - 2
+     - SLVERR or DECERR on a write burst of an ``HSTORE`` (either share) with
+       an illegal instruction after it, and a read error with one after the
+       ``HLOAD``. Each job ends ``BUS_ERROR`` with the failing instruction's
+       index
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
@@ -294,6 +308,22 @@ writes their vectors from the same case with one lane's mask streams.
      - 2
      - abort while waiting for keys, ``STATUS`` bits, a job queued behind a
        dry source after reset
+   * - ``msk_abort_next_job``
+     - 2
+     - N = 512, a job aborted 0 to 350 cycles after its first data read (its
+       loads and first store) and 600 to 1,000 cycles after (its last store,
+       issuing and then waiting 400 cycles for its responses) with the
+       ring's next job fetched behind it. One or three jobs end ``OK`` first,
+       so the waiting job takes job slot 0 (the core numbers jobs 0 and 1 in
+       turn from reset). Both end ``ABORTED`` and the ring goes ``IDLE``
+   * - ``msk_abort_next_job_mirror``
+     - 2
+     - the same after none or two jobs, so the running job takes job slot 0
+   * - ``msk_abort_desc_error``
+     - 2
+     - two invalid descriptors, ``ABORT`` 0 to 40 cycles after the doorbell,
+       descriptor reads answered 8, 11 or 14 cycles after their AR. Each
+       completes ``DESC_ERROR`` or is not counted
    * - ``msk_abort_shared_keys``
      - 2
      - interval 4, a started job aborted at three points between jobs that

@@ -82,7 +82,29 @@ module apy_msk_dma_sva
     input logic           [         SHARES-1:0]             dma_core_req_valid,
     input flit_t          [         SHARES-1:0]             dma_core_req_flit,
     // landing credits
-    input logic           [         SHARES-1:0][LAND_W-1:0] land_used
+    input logic           [         SHARES-1:0][LAND_W-1:0] land_used,
+    // work in flight of each job, and the FIFOs it is counted against
+    input logic           [                1:0][       4:0] rd_job_routes,
+    input logic           [                1:0][       4:0] rd_job_flits,
+    input logic           [                4:0]             route_count,
+    input logic           [         SHARES-1:0][       3:0] pending_count,
+    input logic           [                1:0][       4:0] wr_job_bursts,
+    input logic           [                1:0][       2:0] wr_job_notices,
+    input logic           [                1:0]             wr_job_busy,
+    input logic           [                2:0]             issue_count,
+    input logic           [                4:0]             w_order_count,
+    input logic           [                4:0]             b_order_count,
+    input logic           [                2:0]             notice_count,
+    input logic           [                5:0]             answer_count,
+    input logic           [                5:0]             asked,
+    // early bus-error report
+    input logic           [                1:0]             m_axi_rresp,
+    input logic                                             m_axi_rvalid,
+    input logic           [                1:0]             m_axi_bresp,
+    input logic                                             m_axi_bvalid,
+    input logic                                             dma_core_abort_done,
+    input logic                                             core_dma_abort_job_id,
+    input logic           [                1:0]             dma_core_bus_error
 );
 
   typedef struct packed {
@@ -159,6 +181,74 @@ module apy_msk_dma_sva
   for (genvar s = 0; s < SHARES; s++) begin : g_credit
     assert property (@(posedge clk) disable iff (!rst_n) 32'(land_used[s]) <= MSK_LAND_DEPTH)
     else $error("landing credits of a target port overdrawn");
+  end
+
+  // Work in flight of each job adds up to what the FIFOs hold. Control
+  // bursts share the route, issue and B FIFOs and are not counted per job.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(rd_job_routes[0]) + 6'(rd_job_routes[1])) <= 6'(route_count))
+  else $error("read bursts of the jobs exceed the route FIFO");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(rd_job_flits[0]) + 6'(rd_job_flits[1])) == (6'(pending_count[0]) + 6'(pending_count[1])))
+  else $error("pending flits of the jobs differ from the pending FIFOs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (6'(wr_job_bursts[0]) + 6'(wr_job_bursts[1])) <= (6'(issue_count) + 6'(b_order_count)))
+  else $error("write bursts of the jobs exceed the issue and B FIFOs");
+
+  assert property (@(posedge clk) disable iff (!rst_n) w_order_count <= b_order_count)
+  else $error("W order holds a burst that B order does not");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (4'(wr_job_notices[0]) + 4'(wr_job_notices[1])) == 4'(notice_count))
+  else $error("store notices of the jobs differ from the notice FIFO");
+
+  // Asks and answers belong to counted bursts, so none is left once neither
+  // job has write work
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_job_busy == '0) |-> (asked == '0) && (answer_count == '0))
+  else $error("asks or answers left with no write work of either job");
+
+  // A bus-error report follows an error response, an R beat two cycles
+  // before or a B response one cycle before
+  logic [1:0] r_error_past_q;
+  logic       b_error_past_q;
+  logic [1:0] error_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_error_past_q <= '0;
+      b_error_past_q <= 1'b0;
+    end else begin
+      r_error_past_q <= {r_error_past_q[0], m_axi_rvalid && m_axi_rresp[1]};
+      b_error_past_q <= m_axi_bvalid && m_axi_bresp[1];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dma_core_bus_error != '0) |-> r_error_past_q[1] || b_error_past_q)
+  else $error("bus error reported without an error response");
+
+  // No notice of a job reports an error that the job's early report missed.
+  // The flag is kept from the report until the job's abort is answered, which
+  // makes the check weaker for a reused job_id but never wrong.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_seen_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (dma_core_bus_error[j]) error_seen_q[j] <= 1'b1;
+        else if (dma_core_abort_done && (core_dma_abort_job_id == 1'(j))) error_seen_q[j] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < SHARES; p++) begin : g_error_notice
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_core_req_valid[p] && (dma_core_req_flit[p].hdr.ftype == FLIT_NOTICE)
+        && dma_core_req_flit[p].data[0] |-> error_seen_q[dma_core_req_flit[p].hdr.job_id])
+    else $error("error notice without an early bus-error report");
   end
 
   // Share order of loads: no share-1 burst while share-0 beats are due
@@ -435,5 +525,25 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .ask_share(u_wr.current_q.share),
     .dma_core_req_valid(dma_core_req_valid),
     .dma_core_req_flit(dma_core_req_flit),
-    .land_used(land_used_q)
+    .land_used(land_used_q),
+    .rd_job_routes(u_rd.job_routes_q),
+    .rd_job_flits(u_rd.job_flits_q),
+    .route_count(u_rd.route_count),
+    .pending_count(u_rd.pending_count),
+    .wr_job_bursts(u_wr.job_bursts_q),
+    .wr_job_notices(u_wr.job_notices_q),
+    .wr_job_busy(wr_job_busy),
+    .issue_count(u_wr.issue_count),
+    .w_order_count(u_wr.w_order_count),
+    .b_order_count(u_wr.b_order_count),
+    .notice_count(u_wr.notice_count),
+    .answer_count(u_wr.answer_count),
+    .asked(u_wr.asked_q),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .dma_core_abort_done(dma_core_abort_done),
+    .core_dma_abort_job_id(core_dma_abort_job_id),
+    .dma_core_bus_error(dma_core_bus_error)
 );
