@@ -40,9 +40,15 @@ The model lives in ``dv/model/apy_model``.
      - programs shared by several tests
 
 The transforms follow the layer equations of the specification literally, one
-NumPy operation per layer. Every arithmetic input is checked to lie in
-[0, q), because the specification leaves other inputs unspecified, and the
-model refuses to produce a vector from them.
+NumPy operation per layer. The arithmetic functions refuse inputs outside
+[0, q), where the specification leaves the result unspecified. The core
+checks the operands first: an instruction with one of them at or above q,
+or with a used seed entry or f at or above q, leaves its destination slot
+unspecified, and so does any instruction that reads such a slot. Moves keep
+words exactly, so HLOAD and KLOAD of any 32-bit words followed by HSTORE are
+still compared. A store of an unspecified slot is expected with an all-zero
+mask, a KSTORE of one leaves its key lines unspecified for the owner's later
+KLOAD and KEYSTORE, and a test that reads such a host beat back is refused.
 
 Writing a test
 --------------
@@ -86,6 +92,10 @@ folder per test (``--test NAME`` for one, ``--list`` for the list).
      - every beat the block must write, ``ADDR DATA MASK``, in model order
    * - ``errors.txt``
      - address ranges that answer SLVERR (2) or DECERR (3)
+   * - ``quiet.txt``
+     - host ranges that no burst may touch after an error response, each
+       with its failing transfer's range (see the testbench's *Bus error
+       checks*)
    * - ``meta.txt``
      - ``cores``, ``lanes``, ``max_cycles`` and ``seed``
    * - ``model_log.txt``
@@ -136,12 +146,20 @@ happens when
 * a bus error could race an instruction with a visible effect (a later
   independent store, or a store before the first transform of a job whose
   seeds fail), unless the test states that the KLOADs after the failing
-  instruction issue before its error comes back,
+  instruction issue before its error comes back (``past_error``), or that
+  the error comes back before any later instruction can issue
+  (``error_first``, which also writes ``quiet.txt``),
 * a write of a job cut short by abort or reset meets an error range, or a
   failed ``KEYLOAD`` covers a line of another context,
 * host data is placed where the block has already written, or the block
   reads after a reset what it wrote before it, or reads a beat that a job
   cut short may have written.
+
+A job that meets both a bus error and an illegal instruction completes
+``BUS_ERROR`` with the failing transfer's index (0 for the seeds), whichever
+came first. The rule is ``stop_status`` in ``core``, and the search for
+instructions that race a bus error ends at an illegal one, because nothing
+after it runs and the status is the bus error's either way.
 
 A buffer write that meets an error range puts every beat of the transfer on
 the bus, stores none of the beats in error and ends the job with
@@ -339,6 +357,26 @@ Tests
    * - ``bus_error``
      - 1, 2
      - SLVERR on a buffer and a program beat, DECERR on seeds
+   * - ``bus_error_store_illegal``
+     - 1, 2
+     - HLOAD, HSTORE with SLVERR on its last burst, then opcode 0x00:
+       ``BUS_ERROR`` at index 1
+   * - ``bus_error_fetch_illegal``
+     - 1, 2
+     - SLVERR on an HLOAD's last burst before opcode 0x00, and DECERR on seeds
+       with opcode 0x00 first: ``BUS_ERROR`` at index 0
+   * - ``quiet_after_error_hstore``, ``quiet_after_error_kstore``,
+       ``quiet_after_error_keystore``, ``quiet_after_error_keyload``
+     - 1, 2
+     - N = 4,096, reads answered after 2 cycles: KLOAD of the context's own
+       lines, HLOAD whose first burst answers SLVERR, then an instruction
+       waiting for the KLOAD that must never issue (``quiet.txt``); a
+       KEYSTORE of the free lines afterwards reads zeros with 256 faults
+   * - ``operands_above_q``, ``operands_above_q_c2``
+     - 1, 2 and 2, 2
+     - key lines and host words of any 32-bit value through KLOAD, HLOAD,
+       PMUL, PADD, PSUB, NTT and INTT with q = 7,681, stores expected with
+       any data, then exact jobs on the same cores
    * - ``buffer_order``
      - 1, 2
      - HLOAD after HSTORE to the same buffer and offset, after a partly

@@ -35,6 +35,9 @@ Components
        and error ranges
    * - ``tb_write_checker``
      - compares every write beat with the model's expected and optional writes
+   * - ``tb_quiet_checker``
+     - fails a burst of a later instruction issued after a job's failing
+       transfer was answered in error
    * - ``tb_axi_sva``
      - concurrent assertions on the AXI4 manager port
    * - ``tb_axil_sva``
@@ -145,6 +148,11 @@ format. A beat that matches no expected write must match one of them under
 its mask and strobes, and each is used at most once. Optional beats left over
 at the end are not an error. The summary gives how many were written.
 
+A stored beat whose data the specification leaves open (an arithmetic result
+of operands at or above q, for example) is listed with an all-zero mask. Its
+address, its place in the burst and the count of beats are still checked, and
+the model refuses a test that later reads such a beat back.
+
 Beats that land in a completion queue (taken from the ring registers that the
 script writes) are decoded and printed, which gives the completion count in the
 summary.
@@ -160,6 +168,22 @@ them, or when the completion of that ring is issued while a burst touching
 them is outstanding. Only the beat, AW or AR that was already valid when the
 abort was written is exempt, because AXI keeps a presented transfer
 stable.
+
+Bus error checks
+----------------
+
+Once a transfer of a job is answered with SLVERR or DECERR, the job must
+issue nothing more. A test that knows the error response comes back before
+any later instruction of the job can issue (because those instructions wait
+behind a long KLOAD, say) lists the host ranges of those instructions in
+``quiet.txt``, each with the range of the failing transfer. Each line holds
+four hex addresses: the failing transfer's first and last byte, then the
+later range's first and last byte. ``tb_quiet_checker`` maps every R and B
+response to its burst by ID. From the cycle after an error response to a
+burst touching a failing range, an AR or AW touching one of its later
+ranges fails the test, unless its address was already offered in or before
+the cycle of that response. A listed transfer that never gets an error
+response also fails the test, because the check then never ran.
 
 Protocol checks
 ---------------

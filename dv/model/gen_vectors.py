@@ -11,7 +11,7 @@ REPO_DIR = os.path.dirname(os.path.dirname(MODEL_DIR))
 CASES_DIR = os.path.join(REPO_DIR, "dv", "tests", "cases")
 RNS_CASES_DIR = os.path.join(CASES_DIR, "rns")
 MSK_CASES_DIR = os.path.join(CASES_DIR, "msk")
-VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "optional_writes.txt", "errors.txt", "meta.txt",
+VECTOR_FILES = ("mem_init.hex", "regs.txt", "expect_writes.txt", "optional_writes.txt", "errors.txt", "quiet.txt", "meta.txt",
                 "model_log.txt", "stops.txt", "entropy.txt", "figures.txt", "shares.txt",
                 "sums.txt")
 

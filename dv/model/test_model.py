@@ -17,7 +17,7 @@ MODEL_DIR = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, MODEL_DIR)
 
 from apy_model import AmbiguousTest, Block, OperandError, Scenario, arith  # noqa: E402
-from apy_model.core import illegal_reason  # noqa: E402
+from apy_model.core import illegal_reason, stop_status  # noqa: E402
 from apy_model.isa import (BASEMUL, HLOAD, HSTORE, KEYLOAD, KEYSTORE, KLOAD,  # noqa: E402
                            KSTORE, NTT, PADD, RAW, Completion, Descriptor,
                            Instruction)
@@ -400,6 +400,71 @@ def test_kload_issued_past_a_store_error_counts():
     assert (record.fault_count, record.fault_line, record.fault_line_valid) == (4, 40, 1)
 
 
+def test_bus_error_outranks_illegal():
+    scenario = Scenario("outrank", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    store = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0), RAW(0x00)], q=7681)
+    scenario.error_range(store.buffers[1] + 224, store.buffers[1] + 255, 2)
+    seed = scenario.job(6, [RAW(0x00), HLOAD(0, 0, 0)], q=7681)
+    scenario.error_range(seed.descriptor.seed_addr, seed.descriptor.seed_addr + 31, 3)
+    # The index of the first stop reason met, the bus error ahead of the refusal
+    between = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0), HSTORE(0, 2, 0), RAW(0x00)],
+                           q=7681)
+    scenario.error_range(between.buffers[1], between.buffers[1] + 31, 2)
+    scenario.submit(0, [store, seed])
+    records = [record for _, record in scenario.block.completions]
+    assert [(record.status, record.index) for record in records] == [(3, 1), (3, 0)]
+    try:
+        scenario.submit(0, [between])
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("a store between a bus error and a refusal accepted")
+    assert stop_status(None, 4) == (1, 4) and stop_status(2, 1) == (3, 2)
+
+
+def test_error_first_keeps_later_instructions_quiet():
+    scenario = Scenario("error_first", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    for line in range(4):
+        scenario.block.keymem.write(line, np.arange(16), 1)
+    job = scenario.job(6, [KLOAD(1, 0), HLOAD(0, 0, 0), HSTORE(1, 1, 0), KSTORE(1, 8)],
+                       q=7681)
+    scenario.error_range(job.buffers[0], job.buffers[0] + 31, 2)
+    scenario.submit(0, [job], error_first=True)
+    record = scenario.block.completions[-1][1]
+    assert (record.status, record.index, record.fault_count) == (3, 1, 0)
+    assert scenario.memory.writes[-1][0] != job.buffers[1]
+    assert scenario.block.keymem.tags[8] == 0
+    assert scenario.block.quiet == [(job.buffers[0], job.buffers[0] + 255, job.buffers[1],
+                                     job.buffers[1] + 255)]
+
+
+def test_operands_above_q_leave_results_open():
+    scenario = Scenario("above_q", 1)
+    scenario.setup_ring(0, context=1, size=2)
+    q = 7681
+    job = scenario.job(6, [HLOAD(0, 0, 0), HSTORE(0, 1, 0), PADD(1, 0, 0), HSTORE(1, 1, 256),
+                           KSTORE(1, 8), KEYSTORE(8, 2, 0), HLOAD(2, 0, 256), NTT(2),
+                           HSTORE(2, 2, 256)], q=q)
+    words = np.full(64, q, dtype=np.uint64)
+    scenario.place_words(job.buffers[0], words)
+    scenario.place_words(job.buffers[0] + 256, np.arange(64, dtype=np.uint64))
+    scenario.submit(0, [job])
+    record = scenario.block.completions[-1][1]
+    assert (record.status, record.fault_count) == (0, 0)
+    masks = {address: mask for address, _, mask in scenario.memory.writes}
+    empty = bytes(32)
+    assert masks[job.buffers[1]] != empty
+    assert masks[job.buffers[1] + 256] == empty and masks[job.buffers[2]] == empty
+    assert masks[job.buffers[2] + 256] != empty
+    try:
+        scenario.memory.read(job.buffers[1] + 256, 32)
+    except AmbiguousTest:
+        return
+    raise AssertionError("a read of a beat with unspecified data accepted")
+
+
 def ring_block():
     block = Block()
     block.settle()
@@ -618,6 +683,10 @@ def check_vector_folder(folder):
     for line in open(os.path.join(folder, "errors.txt")):
         low, high, response = line.split()
         assert int(low, 16) <= int(high, 16) and response in ("2", "3")
+    for line in open(os.path.join(folder, "quiet.txt")):
+        failing_low, failing_high, low, high = (int(word, 16) for word in line.split())
+        assert failing_low <= failing_high and low <= high
+        assert high < failing_low or low > failing_high
 
 
 def main():

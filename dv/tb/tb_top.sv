@@ -291,6 +291,32 @@ module tb_top;
       .m_axi_wready (m_axi_wready)
   );
 
+  // Later instructions after an error response
+`ifndef APY_RNS_MACS
+  tb_quiet_checker u_quiet (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+`endif
+
   // Protocol checkers
   tb_axi_sva #(
       .UNIQUE_IDS   (MANAGER_UNIQUE_IDS),
@@ -545,6 +571,14 @@ module tb_top;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic bit load_quiet(input string path);
+`ifdef APY_RNS_MACS
+    return 1'b1;
+`else
+    return u_quiet.load(path);
+`endif
   endfunction
 
   // Completion queues, followed only to name completions in the log. The
@@ -972,7 +1006,8 @@ module tb_top;
 `else
       note($sformatf("test %s, cores %0d, lanes %0d, seed %0d", test_name, CORES, LANES, seed));
 `endif
-      if (read_meta({folder, "/meta.txt"}) && u_mem.load(folder) && u_check.load(folder)) begin
+      if (read_meta({folder, "/meta.txt"}) && u_mem.load(folder) && u_check.load(folder) &&
+          load_quiet(folder)) begin
         repeat (u_axil.random.range(2, 8)) @(posedge clk);
         rst_n <= 1'b1;
         u_axil.arm_first_access();
@@ -982,6 +1017,9 @@ module tb_top;
         if (!stopping()) begin
           repeat (DRAIN_CYCLES) @(posedge clk);
           u_check.finish();
+`ifndef APY_RNS_MACS
+          u_quiet.finish();
+`endif
         end
       end
     end

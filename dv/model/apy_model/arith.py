@@ -173,6 +173,13 @@ def zeta_from_seeds(table_a, table_b, q, layers):
     return mont(table_a[k & ((1 << low) - 1)], table_b[k >> low], q)
 
 
+def seeds_in_range(table_a, table_b, q, layers):
+    """True when every seed entry that the table of 2^L twiddles uses lies below q."""
+    low, high = seed_split(layers)
+    used = np.concatenate([np.asarray(table_a[:1 << low]), np.asarray(table_b[:1 << high])])
+    return int(used.max()) < q
+
+
 def zeta_direct(q, psi, layers):
     """psi^brv(k) * R mod q, straight from the definition."""
     k = np.arange(1 << layers)

@@ -133,6 +133,8 @@ class Block:
         self.core = Core(self.hostmem, self.keymem)
         self.log = []
         self.completions = []
+        # Host ranges kept quiet after an error response, for the testbench
+        self.quiet = []
         self.reset()
 
     # Reset
@@ -152,6 +154,7 @@ class Block:
         self.partial = [False] * RINGS
         self.maybe = [False] * RINGS
         self.past_error = [0] * RINGS
+        self.error_first = [False] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -387,9 +390,19 @@ class Block:
             partial = (bool(fate) and self.partial[ring_index]) or maybe
             self.hostmem.track(accesses)
             self.hostmem.cut(partial)
-            outcome = self.core.run(descriptor, ring.context, self.past_error[ring_index])
+            # Only the engine's core takes error_first
+            extra = {"error_first": True} if self.error_first[ring_index] else {}
+            outcome = self.core.run(descriptor, ring.context, self.past_error[ring_index], **extra)
+            quiet = getattr(outcome, "quiet", [])
             self.hostmem.cut(False)
             self.hostmem.track(None)
+            if fate and quiet:
+                raise AmbiguousTest(f"a bus error known to come first cannot meet an {fate}")
+            touched = accesses.reads | accesses.writes
+            for _, _, low, high in self.quiet:
+                if any(low <= beat <= high for beat in touched):
+                    raise AmbiguousTest(f"a job touches {low:#x}, kept quiet after an error")
+            self.quiet += quiet
             if fate:
                 self._check_fate(fate, outcome, len(self.hostmem.writes) - writes_before,
                                  partial)

@@ -52,9 +52,25 @@ WRITE_FIELDS = {
 }
 USES_BUFFER = (OP_HLOAD, OP_HSTORE, OP_KEYLOAD, OP_KEYSTORE)
 USES_TWIDDLES = (OP_NTT, OP_INTT, OP_BASEMUL)
+ARITHMETIC = (OP_NTT, OP_INTT, OP_PMUL, OP_PADD, OP_PSUB, OP_BASEMUL)
 HOST_ALIGNMENT = {OP_HLOAD: 32, OP_HSTORE: 32, OP_KEYLOAD: 64, OP_KEYSTORE: 64}
 # Instructions whose effect can be seen outside the core
 VISIBLE = (OP_HSTORE, OP_KSTORE, OP_KLOAD, OP_KEYLOAD, OP_KEYSTORE)
+
+
+def stop_status(bus_error, illegal):
+    """Status and index of a job from the first instruction of each stop reason it met.
+
+    bus_error and illegal are instruction indices or None (a program or seed
+    transfer counts as index 0). A job that meets both reports the bus
+    error, whichever came first, because the completion is the only report
+    of the lost transfer.
+    """
+    if bus_error is not None:
+        return STATUS_BUS_ERROR, bus_error
+    if illegal is not None:
+        return STATUS_ILLEGAL, illegal
+    return STATUS_OK, 0
 
 
 @dataclass
@@ -68,6 +84,10 @@ class JobOutcome:
     # line: [tag before the job's first access, written by the job]
     key_lines: dict = field(default_factory=dict)
     executed: list = field(default_factory=list)
+    # (failing low, failing high, low, high): host ranges of later
+    # instructions, which no burst may touch once the failing transfer's
+    # error response has come back
+    quiet: list = field(default_factory=list)
 
 
 def slots_read(instruction):
@@ -76,6 +96,11 @@ def slots_read(instruction):
 
 def slots_written(instruction):
     return {getattr(instruction, name) for name in WRITE_FIELDS.get(instruction.opcode, ())}
+
+
+def residues(values, q):
+    """True when every value lies in [0, q), where results are defined."""
+    return values.size == 0 or int(values.max()) < q
 
 
 def host_address(descriptor, instruction):
@@ -138,13 +163,18 @@ class Core:
         self.hostmem = hostmem
         self.keymem = keymem
 
-    def run(self, descriptor, context, past_error=0):
+    def run(self, descriptor, context, past_error=0, error_first=False):
         """Run one job.
 
         past_error is the number of instructions after a failing HLOAD that
         the test knows to have issued before its error came back. They must
-        be KLOADs, whose faults then count.
+        be KLOADs, whose faults then count. With error_first the test knows
+        instead that the failing transfer's error comes back before any later
+        instruction can issue, so none of them runs, and their host ranges
+        are listed for the testbench to keep quiet.
         """
+        if past_error and error_first:
+            raise ValueError("past_error and error_first exclude each other")
         d = descriptor
         n = 1 << d.log2n
         q = d.q
@@ -164,36 +194,42 @@ class Core:
 
         if first_bad_instruction is not None:
             self._quiet_prefix(program, first_bad_instruction, d, "program fetch error")
-            outcome.status = STATUS_BUS_ERROR
+            outcome.status, outcome.index = stop_status(0, None)
             return outcome
 
         if seed_error:
+            # The seeds are fetched for every job, so a refusal does not hide their error
             stop = len(program)
+            illegal = None
             written = [False] * 3
             for k, instruction in enumerate(program):
-                if instruction.opcode in USES_TWIDDLES or illegal_reason(instruction, d, written):
+                if illegal_reason(instruction, d, written):
+                    stop = illegal = k
+                    break
+                if instruction.opcode in USES_TWIDDLES:
                     stop = k
                     break
                 for slot in slots_written(instruction):
                     written[slot] = True
-            if stop < len(program) and illegal_reason(program[stop], d, written):
-                raise AmbiguousTest("seed error races an illegal instruction")
             self._quiet_prefix(program, stop, d, "seed fetch error")
-            outcome.status = STATUS_BUS_ERROR
+            outcome.status, outcome.index = stop_status(0, illegal)
             return outcome
 
         seeds = bytes_to_words(self.hostmem.read(d.seed_addr, SEED_BYTES))
         zeta = arith.zeta_from_seeds(seeds[:64], seeds[64:], q, d.layers)
+        zeta_defined = arith.seeds_in_range(seeds[:64], seeds[64:], q, d.layers)
 
         # Execute
         slots = [np.zeros(n, dtype=np.uint64) for _ in range(3)]
+        # Slots whose values the specification leaves open
+        unspecified = [False] * 3
         written = [False] * 3
+        bus_error = illegal = None
         first_fault_lines = None
         for k, instruction in enumerate(program):
             reason = illegal_reason(instruction, d, written)
             if reason:
-                outcome.status = STATUS_ILLEGAL
-                outcome.index = k
+                illegal = k
                 outcome.executed.append((k, str(instruction), "illegal: " + reason))
                 break
             op = instruction.opcode
@@ -201,51 +237,55 @@ class Core:
             if key:
                 outcome.key_ranges.append(key)
             faults = []
-            bus_error = False
+            failed = False
+            note = ""
 
-            if op == OP_NTT:
-                slots[instruction.d] = arith.ntt(slots[instruction.d], zeta, q, d.layers)
-            elif op == OP_INTT:
-                slots[instruction.d] = arith.intt(slots[instruction.d], zeta, q, d.layers, d.scale)
-            elif op == OP_PMUL:
-                slots[instruction.d] = arith.pmul(slots[instruction.a], slots[instruction.b], q)
-            elif op == OP_PADD:
-                slots[instruction.d] = arith.padd(slots[instruction.a], slots[instruction.b], q)
-            elif op == OP_PSUB:
-                slots[instruction.d] = arith.psub(slots[instruction.a], slots[instruction.b], q)
-            elif op == OP_BASEMUL:
-                slots[instruction.d] = arith.basemul(slots[instruction.a], slots[instruction.b],
-                                                     zeta, q, d.layers)
+            if op in ARITHMETIC:
+                sources = [getattr(instruction, name) for name in READ_FIELDS[op]]
+                defined = all(not unspecified[slot] and residues(slots[slot], q)
+                              for slot in sources)
+                if op in USES_TWIDDLES:
+                    defined = defined and zeta_defined
+                if op == OP_INTT:
+                    defined = defined and d.scale < q
+                if defined:
+                    slots[instruction.d] = self._compute(instruction, slots, zeta, d)
+                else:
+                    slots[instruction.d] = np.zeros(n, dtype=np.uint64)
+                    note = "operand not below q, result unspecified"
+                unspecified[instruction.d] = not defined
             elif op == OP_HLOAD:
                 address = host_address(d, instruction)
                 if self.hostmem.error_at(address, 4 * n):
-                    outcome.status = STATUS_BUS_ERROR
-                    outcome.index = k
-                    outcome.executed.append((k, str(instruction), "bus error"))
-                    first_fault_lines = self._past_error(program, k, past_error, d, written,
-                                                         outcome, context, first_fault_lines)
-                    break
-                slots[instruction.d] = bytes_to_words(self.hostmem.read(address, 4 * n))
+                    failed = True
+                else:
+                    slots[instruction.d] = bytes_to_words(self.hostmem.read(address, 4 * n))
+                    unspecified[instruction.d] = False
             elif op == OP_HSTORE:
                 address = host_address(d, instruction)
-                bus_error = self.hostmem.write(address, words_to_bytes(slots[instruction.a]),
-                                               error_allowed=True)
+                beats = range(4 * n // BEAT_BYTES) if unspecified[instruction.a] else ()
+                failed = bool(self.hostmem.write(address, words_to_bytes(slots[instruction.a]),
+                                                 error_allowed=True, unspecified=beats))
             elif op == OP_KLOAD:
                 value = np.zeros(n, dtype=np.uint64)
+                open_lines = False
                 for i in range(n // 16):
                     line = instruction.line + i
                     self._touch(outcome, line, False)
                     words, fault = self.keymem.read(line, context)
                     value[16 * i:16 * i + 16] = words
+                    open_lines = open_lines or self.keymem.unspecified_for(line, context)
                     if fault:
                         faults.append(line)
                 slots[instruction.d] = value
+                unspecified[instruction.d] = open_lines
             elif op == OP_KSTORE:
                 value = slots[instruction.a]
                 for i in range(n // 16):
                     line = instruction.line + i
                     self._touch(outcome, line, True)
-                    if self.keymem.write(line, value[16 * i:16 * i + 16], context):
+                    if self.keymem.write(line, value[16 * i:16 * i + 16], context,
+                                         unspecified=unspecified[instruction.a]):
                         faults.append(line)
             elif op == OP_KEYLOAD:
                 address = host_address(d, instruction)
@@ -255,7 +295,7 @@ class Core:
                     for i in range(n // 16):
                         self._touch(outcome, instruction.line + i, True)
                     self.keymem.spoil(instruction.line, n // 16, context)
-                    bus_error = True
+                    failed = True
                     value = None
                 else:
                     value = bytes_to_words(self.hostmem.read(address, 4 * n))
@@ -267,14 +307,18 @@ class Core:
             elif op == OP_KEYSTORE:
                 address = host_address(d, instruction)
                 value = np.zeros(n, dtype=np.uint64)
+                beats = []
                 for i in range(n // 16):
                     line = instruction.line + i
                     self._touch(outcome, line, False)
                     words, fault = self.keymem.read(line, context)
                     value[16 * i:16 * i + 16] = words
+                    if self.keymem.unspecified_for(line, context):
+                        beats += [2 * i, 2 * i + 1]
                     if fault:
                         faults.append(line)
-                bus_error = self.hostmem.write(address, words_to_bytes(value), error_allowed=True)
+                failed = bool(self.hostmem.write(address, words_to_bytes(value),
+                                                 error_allowed=True, unspecified=beats))
 
             for slot in slots_written(instruction):
                 written[slot] = True
@@ -282,27 +326,65 @@ class Core:
                 outcome.fault_count = min(FAULT_COUNT_MAX, outcome.fault_count + len(faults))
                 if first_fault_lines is None:
                     first_fault_lines = faults
-            if bus_error:
+            if failed:
                 # The transfer's other bursts complete, nothing later issues
-                outcome.status = STATUS_BUS_ERROR
-                outcome.index = k
+                bus_error = k
                 outcome.executed.append((k, str(instruction), "bus error"))
-                for slot in slots_written(instruction):
-                    written[slot] = True
-                first_fault_lines = self._past_error(program, k, past_error, d, written,
-                                                     outcome, context, first_fault_lines)
+                if error_first:
+                    self._quiet_ranges(program, k, d, outcome)
+                else:
+                    first_fault_lines, illegal = self._past_error(
+                        program, k, past_error, d, written, outcome, context, first_fault_lines)
                 break
-            note = f"faults {len(faults)}" if faults else ""
+            if faults:
+                note = f"faults {len(faults)}"
             outcome.executed.append((k, str(instruction), note))
 
+        outcome.status, outcome.index = stop_status(bus_error, illegal)
         if first_fault_lines is not None:
             outcome.fault_line_valid = 1
             outcome.fault_line = min(first_fault_lines)
         return outcome
 
+    @staticmethod
+    def _compute(instruction, slots, zeta, d):
+        op = instruction.opcode
+        q = d.q
+        if op == OP_NTT:
+            return arith.ntt(slots[instruction.d], zeta, q, d.layers)
+        if op == OP_INTT:
+            return arith.intt(slots[instruction.d], zeta, q, d.layers, d.scale)
+        a, b = slots[instruction.a], slots[instruction.b]
+        if op == OP_PMUL:
+            return arith.pmul(a, b, q)
+        if op == OP_PADD:
+            return arith.padd(a, b, q)
+        if op == OP_PSUB:
+            return arith.psub(a, b, q)
+        return arith.basemul(a, b, zeta, q, d.layers)
+
+    def _quiet_ranges(self, program, failing, descriptor, outcome):
+        """Host ranges of the instructions after the failing one, none of which runs."""
+        n = 1 << descriptor.log2n
+        low = host_address(descriptor, program[failing])
+        high = low + 4 * n - 1
+        for later in program[failing + 1:]:
+            if later.opcode not in USES_BUFFER or later.buffer == 3:
+                continue
+            start = host_address(descriptor, later)
+            end = start + 4 * n - 1
+            if start <= high and end >= low:
+                raise AmbiguousTest(f"{later} touches the failing transfer's host range")
+            outcome.quiet.append((low, high, start, end))
+        outcome.executed.append((failing, "later instructions", "none runs, the error is first"))
+
     def _past_error(self, program, failing, past_error, descriptor, written, outcome, context,
                     first_fault_lines):
-        """Run the KLOADs known to issue before the error returns; check the rest stay quiet."""
+        """Run the KLOADs known to issue before the error returns; check the rest stay quiet.
+
+        Returns the first fault lines and the index of an illegal instruction
+        met after them, or None.
+        """
         n = 1 << descriptor.log2n
         issued = program[failing + 1:failing + 1 + past_error]
         if len(issued) < past_error:
@@ -318,8 +400,8 @@ class Core:
                     first_fault_lines = faults
             outcome.executed.append((later, str(instruction),
                                      f"issued before the error, faults {len(faults)}"))
-        self._quiet_after(program, failing, descriptor, written, skip=past_error)
-        return first_fault_lines
+        illegal = self._quiet_after(program, failing, descriptor, written, outcome, past_error)
+        return first_fault_lines, illegal
 
     def _key_read(self, outcome, instruction, n, context):
         """Key reads of a KLOAD whose data no later instruction uses; faulting lines."""
@@ -347,16 +429,27 @@ class Core:
             for slot in slots_written(instruction):
                 written[slot] = True
 
-    def _quiet_after(self, program, failing, descriptor, written, skip=0):
-        """Later instructions that may issue before the error returns must show nothing."""
+    def _quiet_after(self, program, failing, descriptor, written, outcome, skip=0):
+        """Later instructions that may issue before the error returns must show nothing.
+
+        An illegal one ends the search, because nothing after it runs and the
+        bus error sets the status either way. Its index is returned.
+        """
         written = list(written)
         for instruction in program[failing:failing + 1 + skip]:
             for slot in slots_written(instruction):
                 written[slot] = True
-        for instruction in program[failing + 1 + skip:]:
+        for index in range(failing + 1 + skip, len(program)):
+            instruction = program[index]
             if hazard(program[failing], instruction):
-                return
-            if instruction.opcode in VISIBLE or illegal_reason(instruction, descriptor, written):
+                return None
+            reason = illegal_reason(instruction, descriptor, written)
+            if reason:
+                outcome.executed.append((index, str(instruction), "illegal: " + reason
+                                         + ", after the bus error"))
+                return index
+            if instruction.opcode in VISIBLE:
                 raise AmbiguousTest(f"bus error races instruction {instruction}")
             for slot in slots_written(instruction):
                 written[slot] = True
+        return None

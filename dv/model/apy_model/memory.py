@@ -109,37 +109,45 @@ class HostMemory:
             out[chunk] = data[start:start + (chunk.stop - chunk.start)]
         return bytes(out)
 
-    def write(self, address, data, mask=FULL_BEAT_MASK, error_allowed=False):
+    def write(self, address, data, mask=FULL_BEAT_MASK, error_allowed=False, unspecified=()):
         """Log the write beats and return the first error response met, or 0.
 
         A beat that meets an error range is still expected on the bus, but
-        memory keeps its old contents.
+        memory keeps its old contents. The beats numbered in unspecified
+        carry data that the specification leaves open: they are expected
+        with an empty compare mask, and no later read may use them.
         """
         data = bytes(data)
         if address % BEAT_BYTES or len(data) % BEAT_BYTES:
             raise ValueError("block writes are whole beats")
+        unspecified = set(unspecified)
         first_error = 0
         for index in range(0, len(data), BEAT_BYTES):
             beat = (address + index) & ADDRESS_MASK
             chunk = data[index:index + BEAT_BYTES]
+            open_data = index // BEAT_BYTES in unspecified
+            beat_mask = bytes(BEAT_BYTES) if open_data else bytes(mask)
             if self.tracker is not None:
                 self.tracker.writes.add(beat)
             response = self.error_at(beat, BEAT_BYTES)
             if self.optional:
                 if response:
                     raise AmbiguousTest(f"write of a job cut short to an error range at {beat:#x}")
-                self.optional_writes.append((beat, chunk, bytes(mask)))
+                self.optional_writes.append((beat, chunk, beat_mask))
                 self.cut_beats.add(beat)
                 self.beats[beat] = bytearray(chunk)
                 self.written_epoch[beat] = self.epoch
                 continue
-            self.writes.append((beat, chunk, bytes(mask)))
+            self.writes.append((beat, chunk, beat_mask))
             if response:
                 if not error_allowed:
                     raise AmbiguousTest(f"write to an error range at {beat:#x}")
                 first_error = first_error or response
                 continue
-            self.unknown.discard(beat)
+            if open_data:
+                self.unknown.add(beat)
+            else:
+                self.unknown.discard(beat)
             self.beats[beat] = bytearray(chunk)
             self.written_epoch[beat] = self.epoch
         return first_error
@@ -169,11 +177,14 @@ class KeyMemory:
         self.tags = np.zeros(KEY_LINES, dtype=np.int64)
         # Lines a failed KEYLOAD may or may not have written, with its context
         self.unknown = {}
+        # Lines written with data that the specification leaves open
+        self.unspecified = set()
 
     def reset(self):
         self.data[:] = 0
         self.tags[:] = 0
         self.unknown = {}
+        self.unspecified = set()
 
     def spoil(self, first, count, context):
         """A KEYLOAD that met a bus error leaves these lines free or owned by context.
@@ -198,12 +209,20 @@ class KeyMemory:
             return np.zeros(self.WORDS_PER_LINE, dtype=np.uint64), True
         return self.data[line].copy(), False
 
-    def write(self, line, words, context):
+    def unspecified_for(self, line, context):
+        """True when a read of the line by context returns data left open."""
+        return line in self.unspecified and self.tags[line] == context
+
+    def write(self, line, words, context, unspecified=False):
         self._check_known(line)
         if self.tags[line] not in (0, context):
             return True
         self.data[line] = np.asarray(words, dtype=np.uint64)
         self.tags[line] = context
+        if unspecified:
+            self.unspecified.add(line)
+        else:
+            self.unspecified.discard(line)
         return False
 
     def release(self, context):
@@ -213,3 +232,4 @@ class KeyMemory:
         owned = self.tags == context
         self.data[owned] = 0
         self.tags[owned] = 0
+        self.unspecified = {line for line in self.unspecified if self.tags[line] != 0}

@@ -277,7 +277,8 @@ class Scenario:
                   self._timeout(ring))
         self.block.settle()
 
-    def submit(self, ring, jobs, fate=None, partial=False, maybe=False, past_error=0):
+    def submit(self, ring, jobs, fate=None, partial=False, maybe=False, past_error=0,
+               error_first=False):
         """Queue jobs and ring the doorbell.
 
         With fate "abort" or "reset" the jobs must still be running when the
@@ -294,7 +295,11 @@ class Scenario:
 
         With past_error, that many KLOADs after an HLOAD that meets a bus
         error are known to issue before the error comes back, and their
-        faults count.
+        faults count. With error_first, the error response of a job's failing
+        transfer is known to come back before any later instruction of the
+        job can issue (for example because they wait for a long KLOAD ahead
+        of the failing one). None of them runs, and the testbench fails a
+        burst to one of their host ranges issued after that response.
         """
         if self.block.rings[ring].uncertain:
             raise AmbiguousTest(f"ring {ring} takes no jobs until it is enabled again")
@@ -310,11 +315,13 @@ class Scenario:
         self.block.partial[ring] = partial
         self.block.maybe[ring] = maybe
         self.block.past_error[ring] = past_error
+        self.block.error_first[ring] = error_first
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
         self.block.fate[ring] = None
         self.block.partial[ring] = False
         self.block.maybe[ring] = False
         self.block.past_error[ring] = 0
+        self.block.error_first[ring] = False
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)
@@ -517,6 +524,9 @@ class Scenario:
         with open(os.path.join(folder, "errors.txt"), "w") as out:
             for low, high, response in self.memory.errors:
                 out.write(f"{low:016x} {high:016x} {response}\n")
+        with open(os.path.join(folder, "quiet.txt"), "w") as out:
+            for failing_low, failing_high, low, high in self.block.quiet:
+                out.write(f"{failing_low:016x} {failing_high:016x} {low:016x} {high:016x}\n")
         with open(os.path.join(folder, "meta.txt"), "w") as out:
             out.write(f"cores {self.cores}\nlanes {self.lanes}\n"
                       f"max_cycles {self.max_cycles()}\nseed {self.seed}\n")
