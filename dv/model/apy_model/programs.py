@@ -335,3 +335,114 @@ def stream_jobs(scenario, count, log2n=6, q=None, tag=None, program=None):
     for job in jobs:
         scenario.place_words(job.buffers[0], scenario.residues(n, job.q))
     return jobs
+
+
+def error_behind_kload(scenario, later, ring=0, context=31):
+    """A KLOAD of the ring's own key, an HLOAD whose first burst fails, then one more instruction.
+
+    At N = 4,096 with reads answered two cycles after their AR, the HLOAD's
+    error response comes back hundreds of cycles before the KLOAD ends, so
+    the last instruction, which waits for the KLOAD's slot or for key
+    memory, must never issue. later is "hstore", "kstore", "keystore" or
+    "keyload". A KEYSTORE of the free lines by a later job shows that they
+    stayed free.
+    """
+    log2n = 12
+    n = 1 << log2n
+    lines = n // 16
+    owned, free = 0, 1024
+    scenario.setup_ring(ring, context=context, size=3)
+    start = scenario.next_free
+    q = scenario.prime(log2n + 1)
+
+    # Key lines of the context
+    keys = scenario.job(log2n, [KEYLOAD(owned, 0, 0)], q=q, buffer_bytes=4 * n)
+    scenario.place_words(keys.buffers[0], scenario.residues(n, q))
+    scenario.submit(ring, [keys])
+    scenario.wait(ring)
+
+    last = {
+        "hstore": HSTORE(1, 1, 0),
+        "kstore": KSTORE(1, free),
+        "keystore": KEYSTORE(owned, 1, 0),
+        "keyload": KEYLOAD(free, 1, 0),
+    }[later]
+    job = scenario.job(log2n, [KLOAD(1, owned), HLOAD(0, 0, 0), last], q=q, psi=keys.psi,
+                       buffer_bytes=4 * n)
+    scenario.place_words(job.buffers[0], scenario.residues(n, q))
+    scenario.place_words(job.buffers[1], scenario.random_words(n))
+    scenario.error_range(job.buffers[0], job.buffers[0] + 31, 2)
+
+    # The free lines read back as zeros, each a fault
+    check = scenario.job(log2n, [KEYSTORE(free, 0, 0), KLOAD(0, owned), HSTORE(0, 1, 0)], q=q,
+                         psi=keys.psi, buffer_bytes=4 * n)
+    scenario.delay_range(start, scenario.next_free - 1, 2)
+    scenario.submit(ring, [job], error_first=True)
+    scenario.submit(ring, [check])
+    scenario.wait(ring)
+
+
+def operands_above_q(scenario, rings):
+    """Jobs whose operands lie at or above q, then exact jobs on the same cores.
+
+    Each ring's context loads key lines from host words of any 32-bit value.
+    A job with q = 7,681 takes them through KLOAD and every pointwise and
+    transform instruction, and another transforms host words of any value.
+    Their stores are expected with any data. The exact jobs after them must
+    not see any trace of those runs.
+    """
+    log2n = 8
+    n = 1 << log2n
+    lines = n // 16
+    q = 7681
+    extremes = np.array([0xFFFFFFFF, 0x80000000, 0x7FFFFFFF, q, q + 1, 2 * q, q - 1, 0],
+                        dtype=np.uint64)
+
+    def any_words():
+        words = scenario.random_words(n)
+        words[:extremes.size] = extremes
+        return words
+
+    for ring in range(rings):
+        scenario.setup_ring(ring, context=60 + ring, size=3)
+
+    # Key lines of any value
+    for ring in range(rings):
+        job = scenario.job(log2n, [KEYLOAD(ring * lines, 0, 0)], buffer_bytes=4 * n)
+        scenario.place_words(job.buffers[0], any_words())
+        scenario.submit(ring, [job])
+    for ring in range(rings):
+        scenario.wait(ring)
+
+    # Every arithmetic instruction on them
+    for ring in range(rings):
+        program = [KLOAD(0, ring * lines), HLOAD(1, 0, 0), PMUL(2, 0, 1), PADD(2, 2, 0),
+                   PSUB(2, 2, 1), NTT(0), INTT(1), HSTORE(0, 1, 0), HSTORE(1, 1, 4 * n),
+                   HSTORE(2, 1, 8 * n)]
+        job = scenario.job(log2n, program, q=q)
+        scenario.place_words(job.buffers[0], any_words())
+        scenario.submit(ring, [job])
+    for ring in range(rings):
+        scenario.wait(ring)
+
+    # Transforms of host words of any value
+    for ring in range(rings):
+        program = [HLOAD(0, 0, 0), NTT(0), HSTORE(0, 1, 0), HLOAD(1, 0, 4 * n), INTT(1),
+                   HSTORE(1, 1, 4 * n)]
+        job = scenario.job(log2n, program, q=q)
+        scenario.place_words(job.buffers[0], any_words())
+        scenario.place_words(job.buffers[0] + 4 * n, any_words())
+        scenario.submit(ring, [job])
+    for ring in range(rings):
+        scenario.wait(ring)
+
+    # Exact again, on the same modulus and on another
+    for ring in range(rings):
+        scenario.submit(ring, [mixed_job(scenario, log2n, q=q, key_in=(rings + 2 * ring) * lines)])
+    for ring in range(rings):
+        scenario.wait(ring)
+    other = scenario.prime(log2n + 1)
+    for ring in range(rings):
+        scenario.submit(ring, [transform_job(scenario, log2n, q=other)])
+    for ring in range(rings):
+        scenario.wait(ring)

@@ -1,0 +1,11 @@
+"""After an HLOAD's error response, a KSTORE waiting behind a KLOAD never issues."""
+
+from apy_model import programs
+
+SEED = 532
+CORES = 1
+LANES = 2
+
+
+def build(scenario):
+    programs.error_behind_kload(scenario, "kstore")
