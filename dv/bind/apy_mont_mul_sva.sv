@@ -14,8 +14,14 @@ module apy_mont_mul_sva (
   localparam int unsigned LATENCY = 7;
 
   logic [32:0] q_double;
+  logic        in_contract;
 
+  // Contract: one operand below q, the other below 2q, and the right qinv.
+  // Operands outside it come from lane inputs at or above q or a wrong q',
+  // which are legal, so the product is checked within the contract only.
   assign q_double = {q, 1'b0};
+  assign in_contract = ((q * qinv) == '1) &&
+      (((a < q) && (33'(b) < q_double)) || ((b < q) && (33'(a) < q_double)));
 
   // Valid pipeline
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid))
@@ -27,19 +33,17 @@ module apy_mont_mul_sva (
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY))
   else $error("mont_mul: product without input");
 
-  // Operand contract
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> q[0] && (q >= 32'd3) && !q[31] && ((q * qinv) == '1))
-  else $error("mont_mul: bad modulus %0d or qinv %h", q, qinv);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> ((a < q) && (33'(b) < q_double)) || ((b < q) && (33'(a) < q_double)))
-  else $error("mont_mul: operands %0d, %0d out of range for q = %0d", a, b, q);
+  // Modulus
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> q[0] && (q >= 32'd3) && !q[31])
+  else $error("mont_mul: bad modulus %0d", q);
 
   // Canonical result
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      product
-  ) && (product < $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(product))
+  else $error("mont_mul: product unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && $past(
+      in_contract, LATENCY
+  ) |-> (product < $past(
       q, LATENCY
   )))
   else $error("mont_mul: product %0d not below q", product);

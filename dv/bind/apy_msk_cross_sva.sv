@@ -6,6 +6,11 @@ module apy_msk_cross_sva #(
     input logic             rst_n,
     input logic             in_valid,
     input logic             in_pmul,
+    input logic [WIDTH-1:0] share0_a,
+    input logic [WIDTH-1:0] share0_b_fresh,
+    input logic [WIDTH-1:0] share1_a,
+    input logic [WIDTH-1:0] share1_b_fresh,
+    input logic [WIDTH-1:0] qinv,
     input logic             out_valid,
     input logic [WIDTH-1:0] share0_a_q,
     input logic [WIDTH-1:0] share0_b_q,
@@ -20,6 +25,20 @@ module apy_msk_cross_sva #(
   localparam int unsigned LATENCY = 10;
 
   logic pmul_q;
+  logic [WIDTH:0] q_double;
+  logic product0_defined;
+  logic product1_defined;
+  logic defined;
+
+  // A share at or above q, or a wrong qinv, is legal and gives an unspecified
+  // sum. The sums are checked where each multiplier got one operand below q,
+  // the other below 2q, and the right qinv. Outside PMUL they are zero.
+  assign q_double = {q, 1'b0};
+  assign product0_defined = ((share0_a < q) && ((WIDTH + 1)'(share1_b_fresh) < q_double)) ||
+      ((share1_b_fresh < q) && ((WIDTH + 1)'(share0_a) < q_double));
+  assign product1_defined = ((share1_a < q) && ((WIDTH + 1)'(share0_b_fresh) < q_double)) ||
+      ((share0_b_fresh < q) && ((WIDTH + 1)'(share1_a) < q_double));
+  assign defined = !in_pmul || ((WIDTH'(q * qinv) == '1) && product0_defined && product1_defined);
 
   // Set at the first clock edge: before it no register has been clocked and
   // holds its power-up value, which a run from a random initial state sets
@@ -54,7 +73,12 @@ module apy_msk_cross_sva #(
   // Canonical sums, zero for an input outside PMUL
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
       {share0_cross, share1_cross}
-  ) && (share0_cross < $past(
+  ))
+  else $error("cross: sum unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && $past(
+      defined, LATENCY
+  ) |-> (share0_cross < $past(
       q, LATENCY
   )) && (share1_cross < $past(
       q, LATENCY
@@ -71,17 +95,22 @@ endmodule
 bind apy_msk_cross apy_msk_cross_sva #(
     .WIDTH(WIDTH)
 ) u_cross_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in_valid),
-    .in_pmul     (in_pmul),
-    .out_valid   (out_valid),
-    .share0_a_q  (share0_a_q),
-    .share0_b_q  (share0_b_q),
-    .share1_a_q  (share1_a_q),
-    .share1_b_q  (share1_b_q),
-    .r_q         (r_q[1]),
-    .q           (q),
-    .share0_cross(share0_cross),
-    .share1_cross(share1_cross)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_valid),
+    .in_pmul       (in_pmul),
+    .share0_a      (share0_a),
+    .share0_b_fresh(share0_b_fresh),
+    .share1_a      (share1_a),
+    .share1_b_fresh(share1_b_fresh),
+    .qinv          (qinv),
+    .out_valid     (out_valid),
+    .share0_a_q    (share0_a_q),
+    .share0_b_q    (share0_b_q),
+    .share1_a_q    (share1_a_q),
+    .share1_b_q    (share1_b_q),
+    .r_q           (r_q[1]),
+    .q             (q),
+    .share0_cross  (share0_cross),
+    .share1_cross  (share1_cross)
 );

@@ -7,6 +7,9 @@ module apy_msk_lane_sva #(
     input logic                                      in_valid,
     input apy_msk_pkg::msk_lane_public_t             in_public,
     input logic                          [     31:0] q,
+    input logic                          [     31:0] qinv,
+    input apy_msk_pkg::msk_share_in_t                in_share0,
+    input apy_msk_pkg::msk_share_in_t                in_share1,
     input logic                                      out_valid,
     input apy_msk_pkg::msk_share_out_t               out_share0,
     input apy_msk_pkg::msk_share_out_t               out_share1,
@@ -22,6 +25,16 @@ module apy_msk_lane_sva #(
   import apy_msk_pkg::*;
 
   logic unmask_q;
+  logic uses_b;
+  logic uses_w;
+  logic defined;
+
+  // Shares or a public operand at or above q, or a wrong qinv, are legal and
+  // give unspecified results, so results are checked for defined inputs only
+  assign uses_b = !(in_public.mode inside {MSK_MODE_SCALE, MSK_MODE_REFRESH, MSK_MODE_UNMASK});
+  assign uses_w = (in_public.mode inside {MSK_MODE_CT, MSK_MODE_GS, MSK_MODE_SCALE});
+  assign defined = ((q * qinv) == '1) && (in_share0.a < q) && (in_share1.a < q) &&
+      (!uses_b || ((in_share0.b < q) && (in_share1.b < q))) && (!uses_w || (in_public.w < q));
 
   // Set at the first clock edge: before it no register has been clocked and
   // holds its power-up value, which a run from a random initial state sets
@@ -82,7 +95,12 @@ module apy_msk_lane_sva #(
   // Canonical results, share 1 zero after UNMASK
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
       {out_share0, out_share1}
-  ) && (out_share0.x < $past(
+  ))
+  else $error("masked lane: result unknown");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && $past(
+      defined, MSK_LANE_LATENCY
+  ) |-> (out_share0.x < $past(
       q, MSK_LANE_LATENCY
   )) && (out_share1.x < $past(
       q, MSK_LANE_LATENCY
@@ -108,6 +126,9 @@ bind apy_msk_lane apy_msk_lane_sva #(
     .in_valid      (in_valid),
     .in_public     (in_public),
     .q             (q),
+    .qinv          (qinv),
+    .in_share0     (in_share0),
+    .in_share1     (in_share1),
     .out_valid     (out_valid),
     .out_share0    (out_share0),
     .out_share1    (out_share1),

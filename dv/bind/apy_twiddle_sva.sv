@@ -15,10 +15,33 @@ module apy_twiddle_sva #(
     input logic                   twid_exec_rsp_valid,
     input logic [LANES-1:0][31:0] twid_exec_rsp_w,
     input logic [LANES-1:0]       mul_valid,
-    input logic                   inner_valid
+    input logic                   inner_valid,
+    input logic [LANES-1:0][31:0] seed_a,
+    input logic [LANES-1:0][31:0] seed_b,
+    input logic [     31:0]       seed_q,
+    input logic [     31:0]       seed_qinv
 );
 
   import apy_pkg::*;
+
+  // Seeds reach the multipliers in stage 2
+  localparam int unsigned SEED_STAGE = 2;
+
+  // The block does not check q' or the seeds, and a seed at or above q gives
+  // an unspecified twiddle. A lane's twiddle is checked where its multiplier
+  // got one seed below q, the other below 2q, and the right qinv.
+  logic [32:0] seed_q_double;
+  logic [LANES-1:0] seeds_defined;
+
+  assign seed_q_double = {seed_q, 1'b0};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      seeds_defined[lane] = ((seed_q * seed_qinv) == '1) &&
+          (((seed_a[lane] < seed_q) && (33'(seed_b[lane]) < seed_q_double)) ||
+           ((seed_b[lane] < seed_q) && (33'(seed_a[lane]) < seed_q_double)));
+    end
+  end
 
   // Handshake signals known
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -52,8 +75,8 @@ module apy_twiddle_sva #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
     exec_twid_req_valid |-> exec_twid_req_q[0] && (exec_twid_req_q >= 32'd3) &&
-                            !exec_twid_req_q[31] && ((exec_twid_req_q * exec_twid_req_qinv) == '1))
-  else $error("twiddle: bad modulus %0d or qinv %h", exec_twid_req_q, exec_twid_req_qinv);
+                            !exec_twid_req_q[31])
+  else $error("twiddle: bad modulus %0d", exec_twid_req_q);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -67,7 +90,12 @@ module apy_twiddle_sva #(
     // Canonical twiddle
     assert property (@(posedge clk) disable iff (!rst_n) twid_exec_rsp_valid |-> !$isunknown(
         twid_exec_rsp_w[lane]
-    ) && (twid_exec_rsp_w[lane] < $past(
+    ))
+    else $error("twiddle: lane %0d twiddle unknown", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) twid_exec_rsp_valid && $past(
+        seeds_defined[lane], TWID_LATENCY - SEED_STAGE
+    ) |-> (twid_exec_rsp_w[lane] < $past(
         exec_twid_req_q, TWID_LATENCY
     )))
     else $error("twiddle: lane %0d twiddle not below q", lane);
@@ -91,5 +119,9 @@ bind apy_twiddle apy_twiddle_sva #(
     .twid_exec_rsp_valid  (twid_exec_rsp_valid),
     .twid_exec_rsp_w      (twid_exec_rsp_w),
     .mul_valid            (mul_valid),
-    .inner_valid          (valid_q[INNER])
+    .inner_valid          (valid_q[INNER]),
+    .seed_a               (seed_a_s2),
+    .seed_b               (seed_b_s2),
+    .seed_q               (q_q[2]),
+    .seed_qinv            (qinv_s2)
 );
