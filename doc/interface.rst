@@ -221,11 +221,12 @@ Setting ``ENABLE`` clears ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_TAIL``, ``CQ_HEAD`` and
 ``ERROR``. Writing ``ENABLE`` as one to a ring that is already enabled has no
 effect. Writes to read-only registers and fields are ignored, and
 ``CORE_STATE`` of a core at or above ``CORES`` reads as zero. Clearing
-``ENABLE`` stops fetching. A descriptor read that the block had already
-chosen may still issue its AR after the clear. Every descriptor read of the
-ring that issues counts as fetched unless its response has an error. Jobs
-already fetched run to the end and their completions are written, after
-which the ring is ``IDLE``.
+``ENABLE`` stops fetching. Up to four descriptor reads that the block had
+already chosen, each of a descriptor that the fetch rule allowed before the
+clear, may still issue their AR after the clear's write response. Every
+descriptor read of the ring that issues counts as fetched unless its response
+has an error. Jobs already fetched run to the end and their completions are
+written, after which the ring is ``IDLE``.
 
 Rings and completions
 ---------------------
@@ -566,16 +567,20 @@ The manager port issues INCR bursts of 32-byte beats (``AxSIZE`` = 5), at most
 16 beats, never crossing a 4 KiB boundary, with ``AxCACHE`` = 0b0011 and
 ``AxPROT`` = 0. Up to 16 bursts are outstanding, each with its own ID. Read
 data may be interleaved between IDs and write responses may return in any
-order. ``RREADY`` and ``BREADY`` are held high. A write burst's beats follow
-its AW without gaps caused by the block, with ``WSTRB`` all ones, except for
-the bursts of an aborted job (below).
+order. ``RREADY`` and ``BREADY`` are held high. A write burst's first beat is
+offered in the first or second cycle after its AW handshake, unless beats of
+earlier bursts still wait for ``WREADY``, and its other beats follow without
+gaps caused by the block. ``WSTRB`` is all ones, except for the bursts of an
+aborted job (below).
 
 The block reads descriptors (two beats), programs (the program's beats,
 in order of use, possibly in several bursts), seeds (16 beats for every job),
 and buffers for ``HLOAD`` and ``KEYLOAD``. It writes buffers for ``HSTORE``
-and ``KEYSTORE`` and completion records (one beat). Descriptor and program
-reads may be issued before the job starts. Of the 16 outstanding bursts, at
-most four are descriptor reads and at most four are completion writes.
+and ``KEYSTORE`` and completion records (one beat). Descriptor, program and
+seed reads may be issued before the job starts, and a job that has not
+started may still read its program and seeds after its ring is aborted. Of
+the 16 outstanding bursts, at most four are descriptor reads and at most four
+are completion writes.
 
 Errors
 ------
@@ -619,12 +624,16 @@ Errors
 
 Every SLVERR or DECERR on a descriptor read or completion write sets
 ``ERROR`` and the ring's error bit, also on a read that would not have
-counted anyway. A failing completion write increments ``CQ_TAIL`` and sets
-``ERROR`` and the error bit in the same cycle. Its entry holds either the old
-record or the new one, which is free, while later entries of the ring can
-turn new. Once ``ERROR`` is set the host should wait for ``IDLE`` and take
-``CQ_TAIL`` as the end of the written entries. It then reads every entry
-below it, accepting that the entry of a failed write may be stale.
+counted anyway. Up to four descriptor reads that the block had already
+chosen, each of a descriptor that the fetch rule allowed before the error,
+may still issue their AR after the error response, and the rules above for
+reads in flight at the error apply to them. A failing completion write
+increments ``CQ_TAIL`` and sets ``ERROR`` and the error bit in the same cycle.
+Its entry holds either the old record or the new one, which is free, while
+later entries of the ring can turn new. Once ``ERROR`` is set the host should
+wait for ``IDLE`` and take ``CQ_TAIL`` as the end of the written entries. It
+then reads every entry below it, accepting that the entry of a failed write
+may be stale.
 
 Abort
 -----
@@ -633,10 +642,15 @@ Writing ``ABORT`` to an enabled ring stops its fetching and sets ``ABORTING``.
 The ``ENABLE`` bit of the same write is ignored, and so is ``ABORT`` written to
 a disabled ring and a clear of ``ENABLE`` while ``ABORTING``. Descriptor reads
 in flight when the abort arrives are waited for, dropped and not counted,
-apart from the race described under Where accesses meet. Completion writes in
-flight finish and count. The ring's jobs that have not started end
-``ABORTED`` without running. Its running jobs stop issuing, their DMA and key
-traffic drains, and they end ``ABORTED``.
+apart from the race described under Where accesses meet. Up to four
+descriptor reads that the block had already chosen, each of a descriptor that
+the fetch rule allowed before the abort, may still issue their AR after the
+abort's write response, and they are dropped and not counted too.
+Completion writes in flight finish and count. The ring's jobs that have not
+started end ``ABORTED`` without running. Its running jobs stop issuing, their
+DMA and key traffic drains, and they end ``ABORTED``. A job that a bus error
+has stopped and that is still draining when the abort arrives ends
+``ABORTED``.
 Read bursts of an aborted job are drained and their data discarded. Write
 bursts already issued finish with ``WSTRB`` zero on their remaining beats.
 A job whose end was already reached when the abort arrived completes with its

@@ -145,8 +145,9 @@ Rings and completions
 Submission and completion queues, ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_TAIL`` and
 ``CQ_HEAD``, the fetch rule, the phase bit, the round-robin service of rings
 and the early consumption of completion entries are as in the engine
-(*Apiary-NTT interface specification, Rings and completions*). At most four
-descriptors, over all rings, wait to start or have their reads in flight.
+(*Apiary-NTT interface specification, Rings and completions*). Besides the
+running job and the next one, at most four descriptors, over all rings, wait
+to start or have their reads in flight.
 
 One job runs at a time. Jobs start in the order their descriptors were
 fetched, over all rings, and end in the same order. The next job's program
@@ -363,7 +364,8 @@ The keys change by these rules:
   have been taken and its initialization rounds have run.
 * A job starts when its first instruction issues. Before that it waits until
   the generator is keyed, with ``KEY_WAIT`` set. Entropy can therefore only
-  delay a job's start.
+  delay a job's start. A job whose first instruction is ``ILLEGAL`` is
+  refused without waiting for keys.
 * Let c be the number of jobs that started under the current keys. When a
   job that started ends, the keys are dropped and a new keying starts at once
   if the job's status is not ``OK``, or if c has reached ``RESEED_INTERVAL``
@@ -400,7 +402,8 @@ ones, except for the bursts of a stopped job (below).
 The block reads descriptors (two beats), programs (the program's beats, in
 order of use), seeds (16 beats for every job) and ``HLOAD`` data, and writes
 ``HSTORE`` data and completion records (one beat). Descriptor, program and
-seed reads may be issued before the job starts.
+seed reads may be issued before the job starts, and a job that has not
+started may still read its program and seeds after its ring is aborted.
 
 The two shares of one transfer never share the bus. An ``HLOAD`` with
 shares = 2 issues no AR of share 1 before the last R beat of share 0 has been

@@ -158,8 +158,10 @@ in the engine.
      - a word of the table was out of range, no data was read or written
 
 A job starts when it leaves the descriptor queue for the sequencer and ends
-when its completion is queued for writing. A ``DESC_ERROR`` job, and one
-whose ring was aborted before it started, does not start.
+when its completion is queued for writing. The sequencer takes up to three
+jobs beside the one computing, so a job's cycle count includes its wait
+behind them. A ``DESC_ERROR`` job, and one whose ring was aborted before it
+started, does not start.
 
 Descriptor
 ----------
@@ -421,8 +423,10 @@ Where accesses meet
 -------------------
 
 * A descriptor read and an ``ABORT`` of its ring meet as in the engine.
-* An abort and an error of the same job in one cycle: the job ends
-  ``ABORTED`` or ``BUS_ERROR``, which one is free.
+* Of an abort and an error of the same job, the earlier gives the status.
+  When the abort's write response comes less than four cycles after the
+  error response, the job ends ``ABORTED`` or ``BUS_ERROR``, which one is
+  free.
 * Completion records are written in job order, but four can be in flight,
   so their writes may reach host memory in any order; ``CQ_TAIL`` passes
   them in entry order as in the engine.
@@ -439,5 +443,5 @@ Timing independence
 -------------------
 
 A job's cycle count and every address it issues depend only on its
-descriptor, the outcome of its table check and the timing of the host
-memory's responses, never on data, key or table words.
+descriptor, the outcome of its table check, the jobs ahead of it and the
+timing of the host memory's responses, never on data, key or table words.
