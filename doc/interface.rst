@@ -353,10 +353,12 @@ The block does not check q', f or the seeds.
      - ``ABORTED``
      - the ring was aborted before the job ended
 
-The instruction index of an ``OK`` or ``DESC_ERROR`` completion is 0, and so is
-its cycle count for ``DESC_ERROR``. The core field is the core that ran the job
-(0 for ``DESC_ERROR``). The fault fields count the job's key accesses that met
-a foreign or free tag, in every instruction that ran.
+A job that meets both a bus error and an illegal instruction reports the bus
+error, whichever came first. The instruction index of an ``OK`` or
+``DESC_ERROR`` completion is 0, and so is its cycle count for ``DESC_ERROR``.
+The core field is the core that ran the job (0 for ``DESC_ERROR``). The fault
+fields count the job's key accesses that met a foreign or free tag, in every
+instruction that ran.
 
 Jobs and programs
 -----------------
@@ -600,11 +602,12 @@ Errors
      - ``DESC_ERROR`` completion, nothing runs
    * - SLVERR or DECERR on a program, seed or buffer transfer
      - the transfer's other bursts complete on the bus, the job issues nothing
-       more, drains and ends ``BUS_ERROR``. A store (``HSTORE``,
-       ``KEYSTORE``) still issues every burst of its transfer, and only the
-       beats in error are lost. Each line of a ``KEYLOAD`` that met the error
-       is either written and owned by the job's context or left as it was,
-       and the completion's fault fields are then free
+       more, drains and ends ``BUS_ERROR``. No later instruction issues after
+       the error response. A store (``HSTORE``, ``KEYSTORE``) still issues
+       every burst of its transfer, and only the beats in error are lost.
+       Each line of a ``KEYLOAD`` that met the error is either written and
+       owned by the job's context or left as it was, and the completion's
+       fault fields are then free
    * - SLVERR or DECERR on a descriptor read
      - the descriptor does not count as fetched (``SQ_HEAD`` stays), and
        neither does any later descriptor of the ring whose read was in
@@ -647,10 +650,10 @@ descriptor reads that the block had already chosen, each of a descriptor that
 the fetch rule allowed before the abort, may still issue their AR after the
 abort's write response, and they are dropped and not counted too.
 Completion writes in flight finish and count. The ring's jobs that have not
-started end ``ABORTED`` without running. Its running jobs stop issuing, their
-DMA and key traffic drains, and they end ``ABORTED``. A job that a bus error
-has stopped and that is still draining when the abort arrives ends
-``ABORTED``.
+started end ``ABORTED`` without running, except that an invalid descriptor
+still completes ``DESC_ERROR``. Its running jobs stop issuing, their DMA and
+key traffic drains, and they end ``ABORTED``. A job that a bus error has
+stopped and that is still draining when the abort arrives ends ``ABORTED``.
 Read bursts of an aborted job are drained and their data discarded. Write
 bursts already issued finish with ``WSTRB`` zero on their remaining beats.
 A job whose end was already reached when the abort arrived completes with its

@@ -207,7 +207,8 @@ check q', f or the seeds.
 
 The status codes are the engine's: 0 ``OK``, 1 ``ILLEGAL``, 2
 ``DESC_ERROR``, 3 ``BUS_ERROR`` and 4 ``ABORTED``. The instruction index is
-as in the engine.
+as in the engine. A job that meets both a bus error and an illegal
+instruction reports the bus error, whichever came first.
 
 Jobs and programs
 -----------------

@@ -350,9 +350,9 @@ for tile t:
      - a_m tile t, and b_m tile t with two operands
      - out_m tile t
 
-The writes of a job are issued in this order. A unit's reads are issued
-before its writes, and reads of later units may be issued before the writes
-of earlier ones.
+The writes of a job are issued in this order. A unit's writes are issued only
+after its reads have been answered (the last R beat of each received), and
+reads of later units may be issued before the writes of earlier ones.
 
 One job computes at a time. The next job's descriptor and table are read
 while the current job runs, and its reads start once the current job has
