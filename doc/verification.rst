@@ -845,6 +845,19 @@ needs (cores and lanes).
      - SLVERR and DECERR on HSTORE, KEYSTORE and KEYLOAD, and the response
        codes other tests leave out on HLOAD, seed, program, descriptor and
        completion transfers
+   * - ``bus_error_store_illegal``, ``bus_error_fetch_illegal``
+     - 1 core, 2 lanes
+     - a bus error on a store, a load or the seeds outranks an illegal
+       instruction refused before its response
+   * - ``quiet_after_error_hstore``, ``_kstore``, ``_keystore``,
+       ``_keyload``
+     - 1 core, 2 lanes
+     - no instruction waiting behind a KLOAD issues after an HLOAD's error
+       response, checked on the manager port and through the free lines
+   * - ``operands_above_q``, ``operands_above_q_c2``
+     - 1 and 2 cores, 2 lanes
+     - operands at or above q through every arithmetic instruction, stores
+       with any data, then exact jobs on the same cores
    * - ``rst_mid_burst``
      - 2 cores, 2 lanes
      - reset with sixteen bursts outstanding, a register write and read in
