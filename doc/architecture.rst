@@ -69,7 +69,10 @@ handed to issue only after its command's notice reports success.
 The head instruction is decoded and checked in one stage and issued in the
 next. The checks are those of the interface specification's ILLEGAL rule,
 including the slot written bits. A refused instruction stops issue, and the
-job ends ILLEGAL once what was already issued has drained.
+job ends ILLEGAL once what was already issued has drained. A bus error
+notice replaces an ILLEGAL status already set, because an instruction can be
+refused before the write response of a store ahead of it arrives. An abort
+decides the status at the end, unless the end was already presented.
 
 The scoreboard has eight entries and seven resources: the three slots, the
 three host buffers and the key memory. An instruction issues when its unit

@@ -541,7 +541,9 @@ module apy_seq #(
     end
   end
 
-  // Status, first stop reason wins
+  // Status. An abort decides at the end. Otherwise the first bus error wins,
+  // and it replaces an ILLEGAL found earlier, because the refusal of an
+  // instruction can come before the write response of a store ahead of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q      <= STATUS_OK;
@@ -555,16 +557,16 @@ module apy_seq #(
           status_q      <= STATUS_ABORTED;
           instr_index_q <= '0;
         end
-      end else if (status_q == STATUS_OK) begin
-        if (illegal_valid) begin
-          status_q      <= STATUS_ILLEGAL;
-          instr_index_q <= illegal_index;
-        end else if (dma_hit && mover_seq_notice.error) begin
+      end else if (status_q != STATUS_BUS_ERROR) begin
+        if (dma_hit && mover_seq_notice.error) begin
           status_q      <= STATUS_BUS_ERROR;
           instr_index_q <= dma_index;
         end else if ((prog_hit && mover_seq_notice.error) || seed_error_q[current_id_q]) begin
           status_q      <= STATUS_BUS_ERROR;
           instr_index_q <= '0;
+        end else if (illegal_valid && (status_q == STATUS_OK)) begin
+          status_q      <= STATUS_ILLEGAL;
+          instr_index_q <= illegal_index;
         end
       end
     end
