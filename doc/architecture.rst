@@ -74,6 +74,16 @@ notice replaces an ILLEGAL status already set, because an instruction can be
 refused before the write response of a store ahead of it arrives. An abort
 decides the status at the end, unless the end was already presented.
 
+A bus error stops issue as soon as the DMA sees the error response, through a
+report of its own (``dma_core_bus_error``, one bit per job identifier). The
+failing command's notice, which carries the error and gives the status its
+instruction index, comes only when the whole transfer has drained. The report
+for a pending job's seed read is kept until the job is current. Commands still
+in the current queue at the report leave with a beat count of zero, so they
+put nothing on the bus and only return their notices. The DMA takes a command
+only when the queue's splitter is free, which for a queue behind a long load
+can be hundreds of cycles after the error.
+
 The scoreboard has eight entries and seven resources: the three slots, the
 three host buffers and the key memory. An instruction issues when its unit
 can take it and no entry in flight holds a read-after-write, write-after-write
@@ -305,6 +315,13 @@ It travels behind the data of a load on the same path, so when it arrives the
 data has arrived too, and the mover passes it on only after every earlier
 word has been written to the scratchpad. The notice of a store or key store
 is sent after the last write response.
+
+Because a notice waits for its whole transfer, the command table also
+reports every SLVERR or DECERR response of a core command to its core at once
+(``dma_core_bus_error``), from a register loaded in the cycle the command
+table records the error. That is one cycle after a B response and two after
+an R beat. Commands of an aborted job report nothing, and control bursts
+report in their own responses.
 
 The dispatcher's control port takes one command at a time into a splitter of
 its own. A descriptor is 64-byte aligned and a completion record 32-byte

@@ -4,51 +4,54 @@
 // command's notice to the core, or free the entry silently when its job was
 // aborted, and report an abort done once no command of the aborted job is
 // queued or holds an entry and its flits have left the core's landing buffer.
+// A bus error is also reported to the core at once, so its job stops issuing
+// while the failing command still drains.
 module apy_dma_cmd
   import apy_pkg::*;
   import apy_dma_pkg::*;
 #(
     parameter int unsigned CORES = 8
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // core queues
-    input  logic       [          CORES-1:0] core_dma_cmd_valid,
-    output logic       [          CORES-1:0] dma_core_cmd_ready,
-    input  dma_cmd_t   [          CORES-1:0] core_dma_cmd,
-    input  logic       [          CORES-1:0] core_dma_seed_valid,
-    output logic       [          CORES-1:0] dma_core_seed_ready,
-    input  dma_cmd_t   [          CORES-1:0] core_dma_seed,
-    input  logic       [          CORES-1:0] core_dma_abort_valid,
-    input  logic       [          CORES-1:0] core_dma_abort_job_id,
-    output logic       [          CORES-1:0] dma_core_abort_done,
-    input  logic       [          CORES-1:0] core_dma_land_credit,
+    input  logic       [          CORES-1:0]      core_dma_cmd_valid,
+    output logic       [          CORES-1:0]      dma_core_cmd_ready,
+    input  dma_cmd_t   [          CORES-1:0]      core_dma_cmd,
+    input  logic       [          CORES-1:0]      core_dma_seed_valid,
+    output logic       [          CORES-1:0]      dma_core_seed_ready,
+    input  dma_cmd_t   [          CORES-1:0]      core_dma_seed,
+    input  logic       [          CORES-1:0]      core_dma_abort_valid,
+    input  logic       [          CORES-1:0]      core_dma_abort_job_id,
+    output logic       [          CORES-1:0]      dma_core_abort_done,
+    output logic       [          CORES-1:0][1:0] dma_core_bus_error,
+    input  logic       [          CORES-1:0]      core_dma_land_credit,
     // splitter loads
-    output logic                             cmd_issue_load_valid,
-    output logic       [$clog2(2*CORES)-1:0] cmd_issue_load_requester,
-    output dma_cmd_t                         cmd_issue_load_cmd,
-    output logic       [        ENTRY_W-1:0] cmd_issue_load_entry,
-    output logic                             cmd_issue_entry_free,
-    output logic       [          CORES-1:0] cmd_issue_notice_wait,
-    input  logic       [        2*CORES-1:0] issue_cmd_idle,
-    input  logic                             issue_cmd_burst_valid,
-    input  logic       [        ENTRY_W-1:0] issue_cmd_burst_entry,
-    input  logic                             issue_cmd_burst_last,
-    input  logic       [    CMD_ENTRIES-1:0] issue_cmd_entry_busy,
-    input  logic       [          CORES-1:0] issue_land_avail,
+    output logic                                  cmd_issue_load_valid,
+    output logic       [$clog2(2*CORES)-1:0]      cmd_issue_load_requester,
+    output dma_cmd_t                              cmd_issue_load_cmd,
+    output logic       [        ENTRY_W-1:0]      cmd_issue_load_entry,
+    output logic                                  cmd_issue_entry_free,
+    output logic       [          CORES-1:0]      cmd_issue_notice_wait,
+    input  logic       [        2*CORES-1:0]      issue_cmd_idle,
+    input  logic                                  issue_cmd_burst_valid,
+    input  logic       [        ENTRY_W-1:0]      issue_cmd_burst_entry,
+    input  logic                                  issue_cmd_burst_last,
+    input  logic       [    CMD_ENTRIES-1:0]      issue_cmd_entry_busy,
+    input  logic       [          CORES-1:0]      issue_land_avail,
     // outcomes reported by the read and write sides
-    input  logic                             rd_cmd_error_valid,
-    input  logic       [        ENTRY_W-1:0] rd_cmd_error_entry,
-    input  logic                             rd_cmd_key_sent_valid,
-    input  logic       [        ENTRY_W-1:0] rd_cmd_key_sent_entry,
-    input  logic                             wr_cmd_error_valid,
-    input  logic       [        ENTRY_W-1:0] wr_cmd_error_entry,
-    input  key_event_t                       wr_cmd_key,
+    input  logic                                  rd_cmd_error_valid,
+    input  logic       [        ENTRY_W-1:0]      rd_cmd_error_entry,
+    input  logic                                  rd_cmd_key_sent_valid,
+    input  logic       [        ENTRY_W-1:0]      rd_cmd_key_sent_entry,
+    input  logic                                  wr_cmd_error_valid,
+    input  logic       [        ENTRY_W-1:0]      wr_cmd_error_entry,
+    input  key_event_t                            wr_cmd_key,
     // notices and flits granted toward each core
-    output logic                             cmd_out_notice_valid,
-    output flit_t                            cmd_out_notice_flit,
-    input  logic                             out_cmd_notice_grant,
-    input  logic       [          CORES-1:0] out_cmd_core_sent
+    output logic                                  cmd_out_notice_valid,
+    output flit_t                                 cmd_out_notice_flit,
+    input  logic                                  out_cmd_notice_grant,
+    input  logic       [          CORES-1:0]      out_cmd_core_sent
 );
 
   localparam int unsigned REQUESTERS = 2 * CORES;
@@ -72,6 +75,9 @@ module apy_dma_cmd
   logic        [    ENTRY_W-1:0]                  last_burst_entry_q;
   logic        [CMD_ENTRIES-1:0]                  done_q;
   logic        [CMD_ENTRIES-1:0]                  error_q;
+  logic        [CMD_ENTRIES-1:0]                  error_seen;
+  logic        [      CORES-1:0][            1:0] bus_error_next;
+  logic        [      CORES-1:0][            1:0] bus_error_q;
   logic        [CMD_ENTRIES-1:0]                  fault_line_valid_q;
   logic        [CMD_ENTRIES-1:0][    FAULT_W-1:0] fault_count_q;
   logic        [CMD_ENTRIES-1:0][           11:0] fault_line_q;
@@ -281,6 +287,8 @@ module apy_dma_cmd
     assign ack_down = wr_cmd_key.valid && wr_cmd_key.ack && (wr_cmd_key.entry == ENTRY_W'(e));
     assign fault_seen = wr_cmd_key.valid && wr_cmd_key.fault && (wr_cmd_key.entry == ENTRY_W'(e));
     assign fault_lower = wr_cmd_key.line < fault_line_q[e];
+    assign error_seen[e] = (rd_cmd_error_valid && (rd_cmd_error_entry == ENTRY_W'(e))) ||
+        (wr_cmd_error_valid && (wr_cmd_error_entry == ENTRY_W'(e)));
     assign entry_finished[e] = live_q[e] && (issued_q[e] || aborted_q[e]) &&
         !issue_cmd_entry_busy[e] && (acks_q[e] == '0);
 
@@ -317,10 +325,7 @@ module apy_dma_cmd
         // Finished is final, so one registered cycle of lag is safe
         done_q[e] <= entry_finished[e] && !free_now[e];
 
-        if ((rd_cmd_error_valid && (rd_cmd_error_entry == ENTRY_W'(e))) ||
-            (wr_cmd_error_valid && (wr_cmd_error_entry == ENTRY_W'(e)))) begin
-          error_q[e] <= 1'b1;
-        end
+        if (error_seen[e]) error_q[e] <= 1'b1;
 
         if (ack_up && !ack_down) acks_q[e] <= acks_q[e] + 1'b1;
         else if (ack_down && !ack_up) acks_q[e] <= acks_q[e] - 1'b1;
@@ -337,6 +342,26 @@ module apy_dma_cmd
       end
     end
   end
+
+  // Bus errors by core and job, registered toward the cores. An aborted
+  // command ends ABORTED and is not reported.
+  always_comb begin
+    bus_error_next = '0;
+    for (int c = 0; c < CORES; c++) begin
+      for (int e = 0; e < CMD_ENTRIES; e++) begin
+        if (error_seen[e] && live_q[e] && !aborted_q[e] && (info_q[e].core == CORE_W'(c))) begin
+          bus_error_next[c][info_q[e].job_id] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_error_q <= '0;
+    else bus_error_q <= bus_error_next;
+  end
+
+  assign dma_core_bus_error = bus_error_q;
 
   // Live entries per core and job
   always_comb begin

@@ -32,6 +32,7 @@ module apy_seq #(
     output logic                         core_dma_abort_valid,
     output logic                         core_dma_abort_job_id,
     input  logic                         dma_core_abort_done,
+    input  logic                 [  1:0] dma_core_bus_error,
     // current job constants for the datapath
     output logic                 [  3:0] seq_exec_log2n,
     output logic                 [  3:0] seq_exec_layers,
@@ -126,6 +127,9 @@ module apy_seq #(
   logic      [         JOBS-1:0] seed_ok_q;
   logic      [         JOBS-1:0] seed_error_q;
 
+  // Bus error seen by the DMA, ahead of the failing command's notice
+  logic      [         JOBS-1:0] bus_error_q;
+
   // Abort of each job, one DMA abort at a time
   logic      [         JOBS-1:0] abort_request_q;
   logic      [         JOBS-1:0] abort_sent_q;
@@ -164,6 +168,7 @@ module apy_seq #(
   logic                          cmd_push_valid;
   logic                          cmd_push_ready;
   dma_cmd_t                      cmd_push_data;
+  dma_cmd_t                      cmd_head;
   logic      [QUEUE_COUNT_W-1:0] cmd_count;
 
   // Fetch and issue
@@ -388,13 +393,39 @@ module apy_seq #(
       .push_data (cmd_push_data),
       .pop_valid (core_dma_cmd_valid),
       .pop_ready (dma_core_cmd_ready),
-      .pop_data  (core_dma_cmd),
+      .pop_data  (cmd_head),
       .count     (cmd_count)
   );
 
+  // Commands still queued when a bus error is reported leave with no beats.
+  // The DMA takes a command only when its splitter for the queue is free, so
+  // these would otherwise go on the bus after the error. Each still gets its
+  // notice, which clears its scoreboard entry or the outstanding fetch.
+  always_comb begin
+    core_dma_cmd = cmd_head;
+    if (bus_error_q[current_flag_id_q]) core_dma_cmd.beats = '0;
+  end
+
+  // The DMA reports a bus error as soon as the response arrives, while the
+  // failing command's notice waits for the rest of its transfer. Each job keeps
+  // its own flag, so an error of a pending job's seed read stops that job once
+  // it is current. A report for a job_id with no job is dropped. The DMA
+  // reports only for commands still held, and a job ends only after every one
+  // of them, so no report outlives its job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_error_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        if (job_accept && (accept_id == 1'(j))) bus_error_q[j] <= 1'b0;
+        else if (dma_core_bus_error[j] && job_valid_q[j]) bus_error_q[j] <= 1'b1;
+      end
+    end
+  end
+
   // Fetch and issue run only while the job is live
   assign stopped = (status_q != STATUS_OK) || seed_error_q[current_flag_id_q]
-      || abort_request_q[current_flag_id_q];
+      || bus_error_q[current_flag_id_q] || abort_request_q[current_flag_id_q];
   assign run = current_valid_q && !start_q && !end_valid_q && !stopped;
 
   apy_seq_fetch u_fetch (

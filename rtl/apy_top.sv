@@ -126,6 +126,7 @@ module apy_top
   logic         [  CORES-1:0] core_dma_abort_valid;
   logic         [  CORES-1:0] core_dma_abort_job_id;
   logic         [  CORES-1:0] dma_core_abort_done;
+  logic         [2*CORES-1:0] dma_core_bus_error;
 
   // Network ports
   flit_t        [    CORES:0] init_noc_req_flit;
@@ -284,6 +285,7 @@ module apy_top
       .core_dma_abort_valid (core_dma_abort_valid),
       .core_dma_abort_job_id(core_dma_abort_job_id),
       .dma_core_abort_done  (dma_core_abort_done),
+      .dma_core_bus_error   (dma_core_bus_error),
       .dma_noc_req_flit     (init_noc_req_flit[CORES]),
       .dma_noc_req_valid    (init_noc_req_valid[CORES]),
       .noc_dma_req_credit   (noc_init_req_credit[CORES]),
@@ -352,6 +354,7 @@ module apy_top
         .core_dma_abort_valid   (core_dma_abort_valid[core]),
         .core_dma_abort_job_id  (core_dma_abort_job_id[core]),
         .dma_core_abort_done    (dma_core_abort_done[core]),
+        .dma_core_bus_error     (dma_core_bus_error[2*core+:2]),
         .core_noc_req_flit      (init_noc_req_flit[core]),
         .core_noc_req_valid     (init_noc_req_valid[core]),
         .noc_core_req_credit    (noc_init_req_credit[core]),

@@ -48,6 +48,8 @@ module apy_seq_sva
     input logic                      pending_valid_q,
     input logic                      abort_busy_q,
     input logic        [        1:0] seed_count,
+    input logic                      current_bus_error,
+    input logic                      current_abort,
     // instruction queue
     input logic                      beat_take,
     input logic        [        6:0] write_beat_q,
@@ -162,12 +164,22 @@ module apy_seq_sva
       core_disp_end
   ));
 
+  // A command waiting when a bus error is reported drops its beats to zero
+  dma_cmd_t dma_cmd_no_beats;
+
+  always_comb begin
+    dma_cmd_no_beats       = core_dma_cmd;
+    dma_cmd_no_beats.beats = '0;
+  end
+
   dma_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       core_dma_cmd_valid && !dma_core_cmd_ready |=> core_dma_cmd_valid
-          && $stable(
+          && ($stable(
       core_dma_cmd
-  ));
+  ) || (current_bus_error && (core_dma_cmd.beats == '0) && $stable(
+      dma_cmd_no_beats
+  ))));
 
   dma_seed_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,6 +215,15 @@ module apy_seq_sva
 
   seed_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) seed_count <= 2'd2);
+
+  // A bus error seen by the DMA stops issue at once and decides the status
+  no_issue_after_bus_error :
+  assert property (@(posedge clk) disable iff (!rst_n) current_bus_error |-> !issue_fire);
+
+  bus_error_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_disp_end_valid && current_bus_error && !current_abort
+      |-> (core_disp_end.status == STATUS_BUS_ERROR));
 
   end_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -321,6 +342,8 @@ bind apy_seq apy_seq_sva u_apy_seq_sva (
     .pending_valid_q       (pending_valid_q),
     .abort_busy_q          (abort_busy_q),
     .seed_count            (seed_count),
+    .current_bus_error     (bus_error_q[current_id_q]),
+    .current_abort         (abort_request_q[current_id_q]),
     .beat_take             (u_fetch.beat_take),
     .write_beat_q          (u_fetch.write_beat_q),
     .pop_beat_q            (u_fetch.pop_beat_q),

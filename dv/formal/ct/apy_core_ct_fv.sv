@@ -12,6 +12,7 @@ module apy_core_ct_fv (
     input logic                              dma_core_cmd_ready,
     input logic                              dma_core_seed_ready,
     input logic                              dma_core_abort_done,
+    input logic               [  1:0]        dma_core_bus_error,
     input logic                              noc_core_req_credit,
     input apy_pkg::flit_hdr_t                noc_core_rsp_hdr,
     input logic                              noc_core_rsp_valid,

@@ -73,6 +73,7 @@ module tb_core_ct;
       .dma_core_cmd_ready          (cmd_ready),
       .dma_core_seed_ready         (seed_ready),
       .dma_core_abort_done         (abort_done),
+      .dma_core_bus_error          ('0),
       .noc_core_req_credit         (req_credit),
       .noc_core_rsp_hdr            ('0),
       .noc_core_rsp_valid          (1'b0),
