@@ -398,12 +398,14 @@ module apy_seq #(
   );
 
   // Commands still queued when a bus error is reported leave with no beats.
-  // The DMA takes a command only when its splitter for the queue is free, so
-  // these would otherwise go on the bus after the error. Each still gets its
-  // notice, which clears its scoreboard entry or the outstanding fetch.
+  // The engine's DMA takes a command only when its splitter for the queue is
+  // free, so these would otherwise go on the bus after the error. Each still
+  // gets its notice, which clears its scoreboard entry or the outstanding
+  // fetch. The masked DMA takes no empty command, so the masked core sends
+  // them whole.
   always_comb begin
     core_dma_cmd = cmd_head;
-    if (bus_error_q[current_flag_id_q]) core_dma_cmd.beats = '0;
+    if (!MASKED && bus_error_q[current_flag_id_q]) core_dma_cmd.beats = '0;
   end
 
   // The DMA reports a bus error as soon as the response arrives, while the
