@@ -81,14 +81,14 @@ module tb_quiet_checker (
           ) || !parse_hex(
               words[3], value[3]
           ) || value[0] > value[1] || value[2] > value[3] || value[1][255:64] != 0 ||
-          value[3][255:64] != 0) begin
+              value[3][255:64] != 0) begin
         fail($sformatf("quiet.txt line %0d not understood: %s", number, line));
         $fclose(file);
         return 1'b0;
       end
       ranges.push_back('{failing_low: value[0][63:0], failing_high: value[1][63:0],
-                         low: value[2][63:0], high: value[3][63:0], line: number, armed: 1'b0,
-                         answered: 1'b0, armed_at: 0});
+                       low: value[2][63:0], high: value[3][63:0], line: number, armed: 1'b0,
+                       answered: 1'b0, armed_at: 0});
     end
     $fclose(file);
     if (ranges.size() != 0) begin
@@ -131,8 +131,12 @@ module tb_quiet_checker (
         ranges[i].armed = 1'b1;
         ranges[i].answered = 1'b1;
         ranges[i].armed_at = cycle_count;
-        note($sformatf("error response at 0x%016x: 0x%016x to 0x%016x kept quiet", span.low,
-                       ranges[i].low, ranges[i].high));
+        note($sformatf(
+             "error response at 0x%016x: 0x%016x to 0x%016x kept quiet",
+             span.low,
+             ranges[i].low,
+             ranges[i].high
+             ));
       end
     end
   endfunction
@@ -151,9 +155,9 @@ module tb_quiet_checker (
       bit write_error;
 
       // Responses name their burst before this cycle's addresses take an ID
-      read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
-      write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
-      read_failed = read_span[m_axi_rid];
+      read_error   = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+      write_error  = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
+      read_failed  = read_span[m_axi_rid];
       write_failed = write_span[m_axi_bid];
 
       if (m_axi_arvalid && m_axi_arready) begin
@@ -190,8 +194,11 @@ module tb_quiet_checker (
   function automatic void finish();
     foreach (ranges[i]) begin
       if (!ranges[i].answered) begin
-        fail($sformatf("quiet.txt line %0d: the transfer at 0x%016x never had an error response",
-                       ranges[i].line, ranges[i].failing_low));
+        fail($sformatf(
+             "quiet.txt line %0d: the transfer at 0x%016x never had an error response",
+             ranges[i].line,
+             ranges[i].failing_low
+             ));
       end
     end
   endfunction
