@@ -32,6 +32,7 @@ module apy_seq #(
     output logic                         core_dma_abort_valid,
     output logic                         core_dma_abort_job_id,
     input  logic                         dma_core_abort_done,
+    input  logic                 [  1:0] dma_core_bus_error,
     // current job constants for the datapath
     output logic                 [  3:0] seq_exec_log2n,
     output logic                 [  3:0] seq_exec_layers,
@@ -126,6 +127,9 @@ module apy_seq #(
   logic      [         JOBS-1:0] seed_ok_q;
   logic      [         JOBS-1:0] seed_error_q;
 
+  // Bus error seen by the DMA, ahead of the failing command's notice
+  logic      [         JOBS-1:0] bus_error_q;
+
   // Abort of each job, one DMA abort at a time
   logic      [         JOBS-1:0] abort_request_q;
   logic      [         JOBS-1:0] abort_sent_q;
@@ -164,6 +168,7 @@ module apy_seq #(
   logic                          cmd_push_valid;
   logic                          cmd_push_ready;
   dma_cmd_t                      cmd_push_data;
+  dma_cmd_t                      cmd_head;
   logic      [QUEUE_COUNT_W-1:0] cmd_count;
 
   // Fetch and issue
@@ -388,13 +393,41 @@ module apy_seq #(
       .push_data (cmd_push_data),
       .pop_valid (core_dma_cmd_valid),
       .pop_ready (dma_core_cmd_ready),
-      .pop_data  (core_dma_cmd),
+      .pop_data  (cmd_head),
       .count     (cmd_count)
   );
 
+  // Commands still queued when a bus error is reported leave with no beats.
+  // The engine's DMA takes a command only when its splitter for the queue is
+  // free, so these would otherwise go on the bus after the error. Each still
+  // gets its notice, which clears its scoreboard entry or the outstanding
+  // fetch. The masked DMA takes no empty command, so the masked core sends
+  // them whole.
+  always_comb begin
+    core_dma_cmd = cmd_head;
+    if (!MASKED && bus_error_q[current_flag_id_q]) core_dma_cmd.beats = '0;
+  end
+
+  // The DMA reports a bus error as soon as the response arrives, while the
+  // failing command's notice waits for the rest of its transfer. Each job keeps
+  // its own flag, so an error of a pending job's seed read stops that job once
+  // it is current. A report for a job_id with no job is dropped. The DMA
+  // reports only for commands still held, and a job ends only after every one
+  // of them, so no report outlives its job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_error_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        if (job_accept && (accept_id == 1'(j))) bus_error_q[j] <= 1'b0;
+        else if (dma_core_bus_error[j] && job_valid_q[j]) bus_error_q[j] <= 1'b1;
+      end
+    end
+  end
+
   // Fetch and issue run only while the job is live
   assign stopped = (status_q != STATUS_OK) || seed_error_q[current_flag_id_q]
-      || abort_request_q[current_flag_id_q];
+      || bus_error_q[current_flag_id_q] || abort_request_q[current_flag_id_q];
   assign run = current_valid_q && !start_q && !end_valid_q && !stopped;
 
   apy_seq_fetch u_fetch (
@@ -541,7 +574,9 @@ module apy_seq #(
     end
   end
 
-  // Status, first stop reason wins
+  // Status. An abort decides at the end. Otherwise the first bus error wins,
+  // and it replaces an ILLEGAL found earlier, because the refusal of an
+  // instruction can come before the write response of a store ahead of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q      <= STATUS_OK;
@@ -555,16 +590,16 @@ module apy_seq #(
           status_q      <= STATUS_ABORTED;
           instr_index_q <= '0;
         end
-      end else if (status_q == STATUS_OK) begin
-        if (illegal_valid) begin
-          status_q      <= STATUS_ILLEGAL;
-          instr_index_q <= illegal_index;
-        end else if (dma_hit && mover_seq_notice.error) begin
+      end else if (status_q != STATUS_BUS_ERROR) begin
+        if (dma_hit && mover_seq_notice.error) begin
           status_q      <= STATUS_BUS_ERROR;
           instr_index_q <= dma_index;
         end else if ((prog_hit && mover_seq_notice.error) || seed_error_q[current_id_q]) begin
           status_q      <= STATUS_BUS_ERROR;
           instr_index_q <= '0;
+        end else if (illegal_valid && (status_q == STATUS_OK)) begin
+          status_q      <= STATUS_ILLEGAL;
+          instr_index_q <= illegal_index;
         end
       end
     end
