@@ -120,7 +120,7 @@ module tb_msk_port (
 
   initial begin
     read_mark_armed = 1'b0;
-    read_mark_seen = 1'b0;
+    read_mark_seen  = 1'b0;
     clear();
   end
 
@@ -244,10 +244,10 @@ module tb_msk_port (
   endfunction
 
   function automatic void mark_read(input logic [63:0] low, input logic [63:0] high);
-    read_mark_low = low;
-    read_mark_high = high;
+    read_mark_low   = low;
+    read_mark_high  = high;
     read_mark_armed = 1'b1;
-    read_mark_seen = 1'b0;
+    read_mark_seen  = 1'b0;
   endfunction
 
   // Address classes
