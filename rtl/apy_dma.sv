@@ -79,6 +79,7 @@ module apy_dma #(
   logic               [        ENTRY_W-1:0] cmd_issue_load_entry;
   logic                                     cmd_issue_entry_free;
   logic               [          CORES-1:0] cmd_issue_notice_wait;
+  logic               [    CMD_ENTRIES-1:0] cmd_issue_entry_stop;
   logic               [        2*CORES-1:0] issue_cmd_idle;
   logic                                     issue_cmd_burst_valid;
   logic               [        ENTRY_W-1:0] issue_cmd_burst_entry;
@@ -148,6 +149,7 @@ module apy_dma #(
       .cmd_issue_load_entry    (cmd_issue_load_entry),
       .cmd_issue_entry_free    (cmd_issue_entry_free),
       .cmd_issue_notice_wait   (cmd_issue_notice_wait),
+      .cmd_issue_entry_stop    (cmd_issue_entry_stop),
       .issue_cmd_idle          (issue_cmd_idle),
       .issue_cmd_burst_valid   (issue_cmd_burst_valid),
       .issue_cmd_burst_entry   (issue_cmd_burst_entry),
@@ -178,6 +180,7 @@ module apy_dma #(
       .cmd_issue_load_entry    (cmd_issue_load_entry),
       .cmd_issue_entry_free    (cmd_issue_entry_free),
       .cmd_issue_notice_wait   (cmd_issue_notice_wait),
+      .cmd_issue_entry_stop    (cmd_issue_entry_stop),
       .issue_cmd_idle          (issue_cmd_idle),
       .issue_cmd_burst_valid   (issue_cmd_burst_valid),
       .issue_cmd_burst_entry   (issue_cmd_burst_entry),

@@ -5,7 +5,8 @@
 // aborted, and report an abort done once no command of the aborted job is
 // queued or holds an entry and its flits have left the core's landing buffer.
 // A bus error is also reported to the core at once, so its job stops issuing
-// while the failing command still drains.
+// while the failing command still drains, and every later command of the job
+// in the DMA is stopped like an aborted one but still sends its notice.
 module apy_dma_cmd
   import apy_pkg::*;
   import apy_dma_pkg::*;
@@ -33,6 +34,7 @@ module apy_dma_cmd
     output logic       [        ENTRY_W-1:0]      cmd_issue_load_entry,
     output logic                                  cmd_issue_entry_free,
     output logic       [          CORES-1:0]      cmd_issue_notice_wait,
+    output logic       [    CMD_ENTRIES-1:0]      cmd_issue_entry_stop,
     input  logic       [        2*CORES-1:0]      issue_cmd_idle,
     input  logic                                  issue_cmd_burst_valid,
     input  logic       [        ENTRY_W-1:0]      issue_cmd_burst_entry,
@@ -78,6 +80,14 @@ module apy_dma_cmd
   logic        [CMD_ENTRIES-1:0]                  error_seen;
   logic        [      CORES-1:0][            1:0] bus_error_next;
   logic        [      CORES-1:0][            1:0] bus_error_q;
+
+  // Command order within a job, and commands stopped behind a bus error
+  logic                                           alloc_q;
+  logic        [    ENTRY_W-1:0]                  alloc_entry_q;
+  logic        [CMD_ENTRIES-1:0]                  alloc_job_older;
+  logic        [CMD_ENTRIES-1:0][CMD_ENTRIES-1:0] older_q;
+  logic        [CMD_ENTRIES-1:0]                  stopped_q;
+  logic        [CMD_ENTRIES-1:0]                  entry_stop;
   logic        [CMD_ENTRIES-1:0]                  fault_line_valid_q;
   logic        [CMD_ENTRIES-1:0][    FAULT_W-1:0] fault_count_q;
   logic        [CMD_ENTRIES-1:0][           11:0] fault_line_q;
@@ -224,7 +234,7 @@ module apy_dma_cmd
 
   always_comb begin
     notice_data                  = '0;
-    notice_data.error            = error_q[notice_index];
+    notice_data.error            = error_q[notice_index] && !entry_stop[notice_index];
     notice_data.fault_count      = fault_count_q[notice_index];
     notice_data.fault_line_valid = fault_line_valid_q[notice_index];
     notice_data.fault_line       = fault_line_q[notice_index];
@@ -289,7 +299,7 @@ module apy_dma_cmd
     assign fault_lower = wr_cmd_key.line < fault_line_q[e];
     assign error_seen[e] = (rd_cmd_error_valid && (rd_cmd_error_entry == ENTRY_W'(e))) ||
         (wr_cmd_error_valid && (wr_cmd_error_entry == ENTRY_W'(e)));
-    assign entry_finished[e] = live_q[e] && (issued_q[e] || aborted_q[e]) &&
+    assign entry_finished[e] = live_q[e] && (issued_q[e] || aborted_q[e] || stopped_q[e]) &&
         !issue_cmd_entry_busy[e] && (acks_q[e] == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -299,6 +309,7 @@ module apy_dma_cmd
         issued_q[e]           <= 1'b0;
         done_q[e]             <= 1'b0;
         error_q[e]            <= 1'b0;
+        stopped_q[e]          <= 1'b0;
         fault_line_valid_q[e] <= 1'b0;
         fault_count_q[e]      <= '0;
         fault_line_q[e]       <= '0;
@@ -310,6 +321,7 @@ module apy_dma_cmd
         issued_q[e]           <= (accept_cmd.beats == '0);
         done_q[e]             <= 1'b0;
         error_q[e]            <= 1'b0;
+        stopped_q[e]          <= 1'b0;
         fault_line_valid_q[e] <= 1'b0;
         fault_count_q[e]      <= '0;
         acks_q[e]             <= '0;
@@ -326,6 +338,7 @@ module apy_dma_cmd
         done_q[e] <= entry_finished[e] && !free_now[e];
 
         if (error_seen[e]) error_q[e] <= 1'b1;
+        if (entry_stop[e]) stopped_q[e] <= 1'b1;
 
         if (ack_up && !ack_down) acks_q[e] <= acks_q[e] + 1'b1;
         else if (ack_down && !ack_up) acks_q[e] <= acks_q[e] - 1'b1;
@@ -362,6 +375,57 @@ module apy_dma_cmd
   end
 
   assign dma_core_bus_error = bus_error_q;
+
+  // Each entry keeps the entries of its own job that were live when it was
+  // allocated, so an error marks exactly the commands that came after the
+  // failing one. The order is written a cycle after the allocation, to keep
+  // it off the acceptance arbiter, and the new entry is held unstopped in
+  // that cycle while its row is still the old one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q       <= 1'b0;
+      alloc_entry_q <= '0;
+    end else begin
+      alloc_q <= accept_fire;
+      if (accept_fire) alloc_entry_q <= entry_free_index;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < CMD_ENTRIES; e++) begin
+      alloc_job_older[e] = live_q[e] && (ENTRY_W'(e) != alloc_entry_q) &&
+          (info_q[e].core == info_q[alloc_entry_q].core) &&
+          (info_q[e].job_id == info_q[alloc_entry_q].job_id);
+    end
+  end
+
+  for (genvar e = 0; e < CMD_ENTRIES; e++) begin : g_order
+    logic fresh;
+
+    assign fresh = alloc_q && (alloc_entry_q == ENTRY_W'(e));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) older_q[e] <= '0;
+      else if (fresh) older_q[e] <= alloc_job_older;
+      else if (alloc_q) older_q[e][alloc_entry_q] <= 1'b0;
+    end
+
+    // A command behind one that met a bus error is stopped for good. Its
+    // splitter and its bursts not yet on the bus are dropped as under an
+    // abort, and its notice goes out without the error. The stop acts one
+    // cycle after error_seen, which is the B handshake or the cycle after the
+    // R beat. A command taken from the core's queue up to then reaches its
+    // splitter a cycle later and offers its first burst two cycles after
+    // that, so it is always dropped whole, and the sequencer empties the
+    // commands it sends after that. A burst of a command that was already
+    // splitting and left the AR or AW queue in the response cycle, or for a
+    // read in the cycle after, still goes out, because stopping it would take
+    // the response straight to the address registers.
+    assign entry_stop[e] = stopped_q[e] ||
+        (live_q[e] && !fresh && ((older_q[e] & error_q) != '0));
+  end
+
+  assign cmd_issue_entry_stop = entry_stop;
 
   // Live entries per core and job
   always_comb begin

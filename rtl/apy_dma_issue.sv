@@ -25,6 +25,7 @@ module apy_dma_issue
     input  logic       [          CORES-1:0] core_dma_cmd_valid,
     input  logic                             cmd_issue_entry_free,
     input  logic       [          CORES-1:0] cmd_issue_notice_wait,
+    input  logic       [    CMD_ENTRIES-1:0] cmd_issue_entry_stop,
     input  logic       [          CORES-1:0] core_dma_abort_valid,
     input  logic       [          CORES-1:0] core_dma_abort_job_id,
     // dispatcher control port
@@ -162,9 +163,10 @@ module apy_dma_issue
     assign split_load_local[r] = load_cmd_q.local_addr;
     assign split_load_key[r] = op_is_key(load_cmd_q.op);
 
-    // Abort drops the splitter's remaining bursts
-    assign split_drop[r] = split_busy[r] && core_dma_abort_valid[r%CORES] &&
-        (job_id_q[r] == core_dma_abort_job_id[r%CORES]);
+    // Abort drops the splitter's remaining bursts, and so does a stop behind a
+    // bus error
+    assign split_drop[r] = split_busy[r] && ((core_dma_abort_valid[r%CORES] &&
+        (job_id_q[r] == core_dma_abort_job_id[r%CORES])) || cmd_issue_entry_stop[entry_q[r]]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -433,7 +435,8 @@ module apy_dma_issue
       end
     end
 
-    assign slot_abort_hit[s] = slot_live_q[s] && !slot_info_q[s].ctl && abort_hit;
+    assign slot_abort_hit[s] = slot_live_q[s] && !slot_info_q[s].ctl &&
+        (abort_hit || cmd_issue_entry_stop[slot_info_q[s].entry]);
   end
 
   assign issue_slot_info    = slot_info_q;
