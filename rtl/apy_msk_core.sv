@@ -35,6 +35,7 @@ module apy_msk_core
     output logic                         core_dma_abort_valid,
     output logic                         core_dma_abort_job_id,
     input  logic                         dma_core_abort_done,
+    input  logic            [       1:0] dma_core_bus_error,
     // target ports, one per share: requests in, responses out
     input  flit_t           [SHARES-1:0] dma_core_req_flit,
     input  logic            [SHARES-1:0] dma_core_req_valid,
@@ -103,7 +104,6 @@ module apy_msk_core
   cmd_done_t notice_head;
   logic seq_notice_valid;
   cmd_done_t seq_notice;
-  logic [1:0] seq_bus_error;
   logic [SHARES-1:0] mover_steal;
 
   // Compute pipeline and scratchpads
@@ -190,7 +190,7 @@ module apy_msk_core
       .core_dma_abort_valid          (core_dma_abort_valid),
       .core_dma_abort_job_id         (core_dma_abort_job_id),
       .dma_core_abort_done           (dma_core_abort_done),
-      .dma_core_bus_error            (seq_bus_error),
+      .dma_core_bus_error            (dma_core_bus_error),
       .seq_exec_log2n                (seq_exec_log2n),
       .seq_exec_layers               (seq_exec_layers),
       .seq_exec_q                    (seq_exec_q),
@@ -242,13 +242,6 @@ module apy_msk_core
   assign notice_deliver = notice_pop_valid && !mover_seq_notice_valid[0] && !(|tgt_spad_wr_req[0]);
   assign seq_notice_valid = mover_seq_notice_valid[0] || notice_deliver;
   assign seq_notice = mover_seq_notice_valid[0] ? mover_seq_notice[0] : notice_head;
-
-  // The masked DMA reports a bus error only in the failing command's notice,
-  // so the sequencer's early stop follows that notice
-  always_comb begin
-    seq_bus_error = '0;
-    seq_bus_error[seq_notice.job_id] = seq_notice_valid && seq_notice.error;
-  end
 
   // Compute pipeline, one flow for both shares
   apy_exec #(

@@ -133,10 +133,7 @@ module apy_msk_top #(
   logic core_dma_abort_valid;
   logic core_dma_abort_job_id;
   logic dma_core_abort_done;
-  // The core does not take the DMA's early bus-error report yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] dma_core_bus_error;
-  /* verilator lint_on UNUSEDSIGNAL */
   flit_t [SHARES-1:0] dma_core_req_flit;
   logic [SHARES-1:0] dma_core_req_valid;
   logic [SHARES-1:0] core_dma_land_credit;
@@ -268,6 +265,7 @@ module apy_msk_top #(
       .core_dma_abort_valid          (core_dma_abort_valid),
       .core_dma_abort_job_id         (core_dma_abort_job_id),
       .dma_core_abort_done           (dma_core_abort_done),
+      .dma_core_bus_error            (dma_core_bus_error),
       .dma_core_req_flit             (dma_core_req_flit),
       .dma_core_req_valid            (dma_core_req_valid),
       .core_dma_land_credit          (core_dma_land_credit),

@@ -31,6 +31,7 @@ module apy_msk_core
     output logic                         core_dma_abort_valid,
     output logic                         core_dma_abort_job_id,
     input  logic                         dma_core_abort_done,
+    input  logic            [       1:0] dma_core_bus_error,
     input  flit_t           [SHARES-1:0] dma_core_req_flit,
     input  logic            [SHARES-1:0] dma_core_req_valid,
     output logic            [SHARES-1:0] core_dma_land_credit,

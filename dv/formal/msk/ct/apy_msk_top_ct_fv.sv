@@ -224,6 +224,7 @@ module apy_msk_top_ct_fv
     logic              cmd_ready;
     logic              seed_ready;
     logic              abort_done;
+    logic [1:0]        bus_error;
     logic [SHARES-1:0] req_valid;
     logic [SHARES-1:0] rsp_credit;
     logic              keyed;
@@ -271,6 +272,7 @@ module apy_msk_top_ct_fv
             cmd_ready: g_copy[c].u_top.u_core.dma_core_cmd_ready,
             seed_ready: g_copy[c].u_top.u_core.dma_core_seed_ready,
             abort_done: g_copy[c].u_top.u_core.dma_core_abort_done,
+            bus_error: g_copy[c].u_top.u_core.dma_core_bus_error,
             req_valid: g_copy[c].u_top.u_core.dma_core_req_valid,
             rsp_credit: g_copy[c].u_top.u_core.dma_core_rsp_credit,
             keyed: g_copy[c].u_top.u_core.mask_core_keyed
