@@ -323,6 +323,21 @@ table records the error. That is one cycle after a B response and two after
 an R beat. Commands of an aborted job report nothing, and control bursts
 report in their own responses.
 
+A command of the job that is already past the core's queue when the error
+comes back is stopped in the DMA. Each table entry records the live entries
+of its own job at its allocation, so the table knows which commands came
+after the failing one. A cycle after the error is recorded, every later entry
+is stopped, which reuses the abort's paths: its splitter is emptied and its
+slots are marked aborted, so queued bursts leave the AR and AW queues without
+an address and read beats are discarded. Unlike an aborted entry, a stopped
+entry still sends its notice, without the error, and the failing command's
+own bursts all go out. A command taken from the core up to that cycle is
+dropped before its first burst, because a command needs three cycles from
+acceptance to its first burst. The stop does not reach a burst already moved
+to the address register, so a later command that was splitting when the
+error came back can still offer the burst that left its queue in the
+response cycle, and after a read error also the one of the cycle after.
+
 The dispatcher's control port takes one command at a time into a splitter of
 its own. A descriptor is 64-byte aligned and a completion record 32-byte
 aligned, so each command is one burst. The burst competes with the
