@@ -268,6 +268,19 @@ B response of a store burst of job j does, one cycle after the response. A
 job under abort reports nothing, and control transfers report their errors
 in their own responses only. The report carries no data, so it is public.
 
+The DMA also keeps a flag per ``job_id`` from the job's first error report
+until the seed read of the next job with that ``job_id``, which the sequencer
+queues only after the job has ended. A command of a flagged job that reaches
+the head of the queue with neither half taken is dropped. It goes to the
+write half as a request with no beats, which puts its notice, without the
+error, into the store notice FIFO once that FIFO is empty, so the sequencer
+still clears its scoreboard entry and takes the job's status and index from
+the failing command. A command whose share 0 has already gone belongs to the
+failing transfer or one ahead of it and goes on whole. An error in share 0 of
+a load always comes back before its share 1 is requested, so no command
+behind such a load puts a burst on the bus. A command taken before the error
+comes back (behind a failing share 1 or store, for example) still runs.
+
 Share order
 -----------
 

@@ -301,6 +301,11 @@ writes their vectors from the same case with one lane's mask streams.
        an illegal instruction after it, and a read error with one after the
        ``HLOAD``. Each job ends ``BUS_ERROR`` with the failing instruction's
        index
+   * - ``msk_bus_error_queued``
+     - 2
+     - ``HSTORE`` already issued behind an ``HLOAD`` whose first share-0
+       beat comes back SLVERR after 120 cycles writes nothing, and the job
+       ends ``BUS_ERROR`` with the load's index
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)

@@ -109,6 +109,7 @@ module apy_msk_dma
   logic [JOBS-1:0] rd_job_error;
   logic [JOBS-1:0] wr_job_error;
   logic [JOBS-1:0] bus_error_q;
+  logic [JOBS-1:0] failed_q;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -122,6 +123,7 @@ module apy_msk_dma
   logic second_q;
   logic cmd_two_shares;
   logic cmd_stopped;
+  logic cmd_dropped;
   logic seed_stopped;
   logic cmd_is_read;
   logic cmd_is_write;
@@ -204,6 +206,22 @@ module apy_msk_dma
 
   assign dma_core_bus_error = bus_error_q;
 
+  // A job with a bus error keeps its flag until the seed read of the next job
+  // with its job_id, which the sequencer queues only once the job has ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < JOBS; j++) begin
+        if (rd_job_error[j] || wr_job_error[j]) begin
+          failed_q[j] <= 1'b1;
+        end else if ((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))) begin
+          failed_q[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // New bursts and write strobes stop with the ring's abort
   assign job_halt = stop_q | ctrl_dma_job_halt;
 
@@ -211,10 +229,17 @@ module apy_msk_dma
   assign cmd_stopped = core_dma_cmd_valid && stop_q[core_dma_cmd.job_id];
   assign seed_stopped = core_dma_seed_valid && stop_q[core_dma_seed.job_id];
   assign cmd_two_shares = core_dma_cmd.local_addr[apy_seq_pkg::LOCAL_TWO_SHARES];
-  assign cmd_is_read = core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD};
-  assign cmd_is_write = (core_dma_cmd.op == DMA_HSTORE);
+
+  // A command that reaches the head of the queue after its job's bus error is
+  // dropped. It goes to the write half with no beats, which sends only its
+  // notice, without the error, so the sequencer takes the job's status and
+  // index from the failing command. A command whose share 0 has gone belongs
+  // to the failing transfer or an earlier one and goes on whole.
+  assign cmd_dropped = !second_q && failed_q[core_dma_cmd.job_id];
+  assign cmd_is_read = (core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD}) && !cmd_dropped;
+  assign cmd_is_write = (core_dma_cmd.op == DMA_HSTORE) || cmd_dropped;
   assign cmd_last_half = second_q || (core_dma_cmd.op == DMA_PROG)
-      || (cmd_is_write && !cmd_two_shares);
+      || (cmd_is_write && !cmd_two_shares) || cmd_dropped;
   assign share1_addr = core_dma_cmd.host_addr + HOST_ADDR_W'(ctrl_dma_share_offset[core_dma_cmd.job_id]);
 
   // Read requests: control first, then the current command, then seeds
@@ -279,6 +304,11 @@ module apy_msk_dma
       wr_req.beats = core_dma_cmd.beats;
       wr_req.local_beat = core_dma_cmd.local_addr[LOCAL_BEAT_W-1:0];
       wr_req.notice = cmd_last_half;
+      if (cmd_dropped) begin
+        wr_req.host_beat = '0;
+        wr_req.beats = '0;
+        wr_req.local_beat = '0;
+      end
     end
   end
 

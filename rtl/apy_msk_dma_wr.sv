@@ -119,6 +119,8 @@ module apy_msk_dma_wr
   logic                                        request_done;
   logic                                        burst_fire;
   logic                                        walk_stop;
+  logic                                        walk_empty;
+  logic                                        empty_notice;
   logic                                        first_burst_q;
   logic           [             PAGE_BEAT_W:0] page_offset_sum;
   logic           [           HOST_BEAT_W-1:0] host_beat;
@@ -181,6 +183,7 @@ module apy_msk_dma_wr
   logic                                        b_error_q;
   logic                                        b_error;
   logic                                        notice_push;
+  logic                                        notice_enqueue;
   notice_t                                     notice_push_data;
   logic                                        notice_valid;
   notice_t                                     notice_head;
@@ -215,13 +218,21 @@ module apy_msk_dma_wr
   // in full and issues.
   assign walk_stop = current_valid_q && !current_q.ctl && job_stop[current_q.job_id]
       && (ask_left_q == '0);
-  assign burst_want = current_valid_q && !walk_stop && (ask_left_q == '0) && issue_ready
-      && !host_beat_settle_q && (current_q.ctl || !job_halt[current_q.job_id]);
+  assign burst_want = current_valid_q && !walk_stop && !walk_empty && (ask_left_q == '0)
+      && issue_ready && !host_beat_settle_q && (current_q.ctl || !job_halt[current_q.job_id]);
   assign burst_fire = burst_want;
 
-  // A request ends with its last ask, or with its burst for a control write
+  // A request with no beats is a dropped command, which sends only its notice.
+  // It waits for an empty notice FIFO so that no B of a store finds it full.
+  assign walk_empty = current_valid_q && !current_q.ctl && (current_q.beats == '0)
+      && (ask_left_q == '0);
+  assign empty_notice = walk_empty && !walk_stop && !notice_push && !notice_valid;
+
+  // A request ends with its last ask, with its burst for a control write, or
+  // with its notice when it has no beats
   assign request_done = (burst_fire && burst_last && current_q.ctl)
-      || (ask_fire && (ask_left_q == BURST_LEN_W'(1)) && (current_q.beats == '0));
+      || (ask_fire && (ask_left_q == BURST_LEN_W'(1)) && (current_q.beats == '0))
+      || empty_notice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,12 +552,13 @@ module apy_msk_dma_wr
   assign ctl_done_valid = ctl_done_valid_q;
   assign ctl_done_error = ctl_done_error_q;
 
-  // A store's notice, unless its job has stopped
+  // A store's notice, unless its job has stopped, or a dropped command's
   assign notice_push = m_axi_bvalid && b_order_head.last && b_order_head.notice && !b_order_head.ctl
       && !job_stop[b_order_head.job_id];
-  assign notice_push_data.job_id = b_order_head.job_id;
-  assign notice_push_data.tag = b_order_head.tag;
-  assign notice_push_data.error = b_error;
+  assign notice_enqueue = notice_push || empty_notice;
+  assign notice_push_data.job_id = notice_push ? b_order_head.job_id : current_q.job_id;
+  assign notice_push_data.tag = notice_push ? b_order_head.tag : current_q.tag;
+  assign notice_push_data.error = notice_push && b_error;
   assign notice_send = notice_valid && flit_ready[0] && land_room[0];
 
   apy_fifo #(
@@ -555,7 +567,7 @@ module apy_msk_dma_wr
   ) u_notice (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(notice_push),
+      .push_valid(notice_enqueue),
       .push_ready(notice_push_ready),
       .push_data (notice_push_data),
       .pop_valid (notice_valid),
@@ -577,7 +589,7 @@ module apy_msk_dma_wr
             + JOB_BURST_W'(burst_fire && !current_q.ctl && (current_q.job_id == 1'(j)))
             - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)));
         job_notices_q[j] <= job_notices_q[j]
-            + JOB_NOTICE_W'(notice_push && (notice_push_data.job_id == 1'(j)))
+            + JOB_NOTICE_W'(notice_enqueue && (notice_push_data.job_id == 1'(j)))
             - JOB_NOTICE_W'(notice_send && (notice_head.job_id == 1'(j)));
       end
     end

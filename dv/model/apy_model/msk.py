@@ -525,15 +525,21 @@ class MaskedCore:
         """Instructions that may issue before an error returns must not show.
 
         With failing, those after it up to the first one that waits for it;
-        without, the first stop instructions.
+        without, the first stop instructions. A load that fails in share 0
+        reports the error before its share 1 is requested, and the DMA drops
+        every later transfer of the job, so a store behind it writes nothing.
         """
         written = list(written or [False] * 3)
+        dropped = failing is not None and failing.opcode == OP_HLOAD \
+            and bool(self.hostmem.error_at(share_address(d, failing, 0), 4 << d.log2n))
         for instruction in program[:stop] if failing is None else program:
             if failing is not None and hazard(failing, instruction):
                 return
             if failing is not None and illegal_reason(instruction, d, written):
                 # Refused or never reached, the job reports the bus error
                 return
+            if dropped and instruction.opcode == OP_HSTORE:
+                continue
             if instruction.opcode == OP_HSTORE or illegal_reason(instruction, d, written):
                 raise AmbiguousTest(f"a bus error races instruction {instruction}")
             if failing is None and instruction.opcode == OP_HLOAD:
