@@ -234,6 +234,15 @@ are listed in `dv/known_failures.txt`.
 - The testbench's check that an aborted job's completion waits for its bursts
   is kept per ring, so `ctl_abort` arms it only in rounds where the aborted
   ring holds one job.
+- After an SLVERR or DECERR, a later instruction of the same job whose
+  command was already being split into bursts can still put one burst on AR
+  or AW after the error response (two after an error R beat): the burst that
+  had moved into the address register when the stop reached the burst
+  queues. Every later burst of it is dropped, and a write burst already
+  issued finishes with WSTRB zero. The interface specification says that no
+  later instruction issues after the error response, and
+  `quiet_after_error_split` checks it where the command waits in the
+  splitter, not in this window.
 
 ## Apiary-RNS
 
@@ -485,7 +494,7 @@ cycles the lanes were busy.
 | model checks: eSTREAM Trivium vectors, exact mask reduction, share sums against the engine's model for every operation and random programs, output distribution (chi-square at q = 17), masks left to timing | pass | 26 of 26 | `make test` (`make msk-model`) |
 | unit testbenches: Trivium, mask reduction, mask unit (LANES = 2 and 4), seed buffer, cross unit, masked lane in every mode, and a smoke test of the whole block | pass in both simulators | 7 of 7 | `make test` (`make msk-unit`) |
 | proofs: mask reduction against floor(x * q / 2^16) at 8 bits; the masked lane's mode registers; both output shares of every mode at 12 bits against the specification; that the shares sum to the unmasked result; share separation of the masked lane in both directions; share order and clearing of the DMA's shared path; constant time of the block composed from miters of its units, the target ports at the block's landing depth of 272 | pass; a bounded proof states its depth | 36 of 36: the reduction by a run of depth 4 from a free state, which covers every cycle of its three-stage pipeline; the others for all time (see known issues for the widths, stand-ins and the DMA proof's command sizes) | `make formal` |
-| planted faults, 30 rows drawn across the Mask units | all killed, at most two waived over the whole table | 26 killed, 3 left the table because slang refuses them in the block (M82, M83, M85), 1 neither killed nor proved (M81, known issues) | `make mutants` |
+| planted faults, 30 rows drawn across the Mask units | all killed, at most two waived over the whole table | 25 killed, 4 left the table (M82, M83 and M85 because slang refuses them in the block, M76 because its line went with the write half's single busy term), 1 neither killed nor proved (M81, known issues) | `make mutants` |
 
 ### Synthesis
 
@@ -571,6 +580,13 @@ ready, irq and AXI handshake output known (`make gate-msk-test`,
 
 ### Known issues
 
+- A command that a half of the Mask DMA has already taken when its job's bus
+  error comes back still issues all its bursts. This happens behind a load
+  that fails in share 1, a failing store or a failing program fetch, and
+  when a second load walks while the first load's beats come back. The
+  specification says that no later instruction issues after the error
+  response. Commands still queued at the DMA's input are dropped with their
+  notices (`msk_bus_error_queued`), and the model refuses the other cases.
 - Stores run at about 0.8 beats a cycle (`msk_fig_store`): a write burst's
   beats are read from its share's scratchpad through the target port, whose
   few read entries bound the rate. No target is set for it.
@@ -606,20 +622,25 @@ ready, irq and AXI handshake output known (`make gate-msk-test`,
   5 bits for CT and GS and 4 bits for PMUL; at wider moduli they did not
   finish. The unit testbench checks the same sums at 32 bits.
 - Planted fault M81 (the reset value of the job-slot identifier in the
-  control unit) survives every Mask test. A miter of the original and the
-  mutated control unit shows it is not equivalent: when both slots of one
-  ring abort in the same cycle, slot 0 goes first, so the mutant aborts the
-  other job first. The specification leaves that order open, so no test
-  written from it can tell them apart. It stands in `dv/known_failures.txt`.
+  control unit) survives every Mask test. It is not equivalent: it swaps the
+  job_id of every job, so when both jobs in the core belong to an aborting
+  ring the DMA serves their aborts in the other order. Each abort waits only
+  for its own job's traffic, so both orders end, and they differ only in
+  when the two ABORTED completions are written (three cycles apart in
+  `msk_abort_next_job`). The specification leaves that timing open, so no
+  test written from it can tell them apart. It stands in
+  `dv/known_failures.txt`.
 - Where the masks a job takes are left to timing (masked jobs of several
   rings side by side, masks after a seed or later program error whose start
   is open, jobs that may not be fetched before their ring stops), the
   testbench checks the masked outputs by range and share sum and the entropy
   words by a lower bound, and everything else bit for bit. The model still
-  refuses a seed error beside an illegal first instruction, a store after a
-  failing transfer that does not wait for it, a program or seeds that an
-  earlier job may still write, and a public load of one share whose masks
-  timing decides, so those cases are not tested.
+  refuses a store after a failing transfer that does not wait for it (apart
+  from a store behind a load that fails in share 0), a program or seeds that
+  an earlier job may still write, and a public load of one share whose masks
+  timing decides, so those cases are not tested. The model completes a seed
+  error beside an illegal first instruction as BUS_ERROR at index 0, but no
+  top-level test runs that case.
 - The constant-time harness of the compute pipeline and its stand-in in the
   Mask proofs (`dv/formal/msk/ct`) repeat the engine's, which are fixed to
   one share; a share-count parameter on the engine's would serve both. The
