@@ -576,7 +576,10 @@ Checkers in simulation
 The three bound checkers are in the bind list, so every top-level test runs
 them in the simulator, and in Verilator for the builds of one and two cores.
 The Montgomery checker compares ``product * 2^WIDTH mod q`` with
-``a * b mod q``. The network checker keeps every flit in flight per source and
+``a * b mod q`` for operands within the multiplier's contract (one operand
+below q, the other below 2q, and q' matching q). Other operands are legal
+inputs of the block with unspecified results, so their products go
+unchecked. The network checker keeps every flit in flight per source and
 output and requires each delivered flit to be the oldest of one of them, and
 counts the wait of each head flit as the ``bound`` task does. The
 key checker follows each access of a bank to its response and requires zeros
