@@ -80,6 +80,16 @@ module apy_msk_top #(
   logic regs_bvalid;
   logic regs_rvalid;
   logic mask_entropy_ready;
+  // Reset release, one copy for each unit
+  localparam int unsigned RESET_REGS = 0;
+  localparam int unsigned RESET_CTRL = 1;
+  localparam int unsigned RESET_CORE = 2;
+  localparam int unsigned RESET_MASK = 3;
+  localparam int unsigned RESET_DMA = 4;
+  localparam int unsigned RESETS = 5;
+
+  logic [RESETS-1:0] sync_unit_rst_n;
+  // The register port's copy, which the bound checkers also read
   logic rst_n_sync;
 
   // Registers and control
@@ -153,11 +163,15 @@ module apy_msk_top #(
   msk_mask_flags_t [LANES-1:0] mask_core_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  apy_rst_sync u_rst_sync (
+  apy_rst_sync #(
+      .COPIES(RESETS)
+  ) u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
-      .rst_n_sync (rst_n_sync)
+      .rst_n_sync (sync_unit_rst_n)
   );
+
+  assign rst_n_sync = sync_unit_rst_n[RESET_REGS];
 
   apy_host_regs #(
       .CORES      (1),
@@ -168,7 +182,7 @@ module apy_msk_top #(
       .MASK_REGS  (1'b1)
   ) u_host_regs (
       .clk                      (clk),
-      .rst_n                    (rst_n_sync),
+      .rst_n                    (sync_unit_rst_n[RESET_REGS]),
       .s_axil_awaddr            (s_axil_awaddr),
       .s_axil_awprot            (s_axil_awprot),
       .s_axil_awvalid           (s_axil_awvalid),
@@ -207,7 +221,7 @@ module apy_msk_top #(
 
   apy_msk_ctrl u_ctrl (
       .clk                           (clk),
-      .rst_n                         (rst_n_sync),
+      .rst_n                         (sync_unit_rst_n[RESET_CTRL]),
       .regs_ctrl_ring_cfg            (regs_ctrl_ring_cfg),
       .regs_ctrl_enable_set          (regs_ctrl_enable_set),
       .regs_ctrl_enable_clear        (regs_ctrl_enable_clear),
@@ -243,7 +257,7 @@ module apy_msk_top #(
       .LANES(LANES)
   ) u_core (
       .clk                           (clk),
-      .rst_n                         (rst_n_sync),
+      .rst_n                         (sync_unit_rst_n[RESET_CORE]),
       .ctrl_core_job_valid           (ctrl_core_job_valid),
       .core_ctrl_job_ready           (core_ctrl_job_ready),
       .ctrl_core_job                 (ctrl_core_job),
@@ -281,7 +295,7 @@ module apy_msk_top #(
       .LANES(LANES)
   ) u_mask (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (sync_unit_rst_n[RESET_MASK]),
       .entropy_valid(entropy_valid),
       .entropy_ready(mask_entropy_ready),
       .entropy_data (entropy_data),
@@ -297,7 +311,7 @@ module apy_msk_top #(
 
   apy_msk_dma u_dma (
       .clk                  (clk),
-      .rst_n                (rst_n_sync),
+      .rst_n                (sync_unit_rst_n[RESET_DMA]),
       .m_axi_awid           (m_axi_awid),
       .m_axi_awaddr         (m_axi_awaddr),
       .m_axi_awlen          (m_axi_awlen),
@@ -359,8 +373,8 @@ module apy_msk_top #(
   // is offered while reset holds a flop that has not yet seen a clock edge
   assign s_axil_bvalid = rst_n_sync && regs_bvalid;
   assign s_axil_rvalid = rst_n_sync && regs_rvalid;
-  assign entropy_ready = rst_n_sync && mask_entropy_ready;
-  assign m_axi_rready  = rst_n_sync;
-  assign m_axi_bready  = rst_n_sync;
+  assign entropy_ready = sync_unit_rst_n[RESET_MASK] && mask_entropy_ready;
+  assign m_axi_rready  = sync_unit_rst_n[RESET_DMA];
+  assign m_axi_bready  = sync_unit_rst_n[RESET_DMA];
 
 endmodule

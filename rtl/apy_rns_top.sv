@@ -77,7 +77,22 @@ module apy_rns_top
   localparam int unsigned TILE_ROW_SEL_W = $clog2(TILE_WORDS / TILE_ROW_WORDS);
   localparam int unsigned GROUP_W = $clog2(TILE_WORDS / MACS);
 
+  // Reset release, one copy for each unit
+  localparam int unsigned RESET_REGS = 0;
+  localparam int unsigned RESET_CTRL = 1;
+  localparam int unsigned RESET_DMA = 2;
+  localparam int unsigned RESET_TABLE = 3;
+  localparam int unsigned RESET_TILE = 4;
+  localparam int unsigned RESET_KEYFIFO = 5;
+  localparam int unsigned RESET_OBUF = 6;
+  localparam int unsigned RESET_MAC = 7;
+  localparam int unsigned RESETS = 8;
+
+  logic             [               RESETS-1:0] sync_unit_rst_n;
+  // The register port's copy, which the bound checkers read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                         rst_n_sync;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Registers and control
   ring_cfg_t        [                RINGS-1:0] regs_ctrl_ring_cfg;
@@ -182,11 +197,15 @@ module apy_rns_top
   logic                                         mac_lanes_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  apy_rst_sync u_rst_sync (
+  apy_rst_sync #(
+      .COPIES(RESETS)
+  ) u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
-      .rst_n_sync (rst_n_sync)
+      .rst_n_sync (sync_unit_rst_n)
   );
+
+  assign rst_n_sync = sync_unit_rst_n[RESET_REGS];
 
   // Only the masked block has a reseed interval
   /* verilator lint_off UNUSEDSIGNAL */
@@ -201,7 +220,7 @@ module apy_rns_top
       .CONTEXTS   (1'b0)
   ) u_host_regs (
       .clk                      (clk),
-      .rst_n                    (rst_n_sync),
+      .rst_n                    (sync_unit_rst_n[RESET_REGS]),
       .s_axil_awaddr            (s_axil_awaddr),
       .s_axil_awprot            (s_axil_awprot),
       .s_axil_awvalid           (s_axil_awvalid),
@@ -240,7 +259,7 @@ module apy_rns_top
 
   apy_rns_ctrl u_ctrl (
       .clk                       (clk),
-      .rst_n                     (rst_n_sync),
+      .rst_n                     (sync_unit_rst_n[RESET_CTRL]),
       .regs_ctrl_ring_cfg        (regs_ctrl_ring_cfg),
       .regs_ctrl_enable_set      (regs_ctrl_enable_set),
       .regs_ctrl_enable_clear    (regs_ctrl_enable_clear),
@@ -285,7 +304,7 @@ module apy_rns_top
 
   apy_rns_dma u_dma (
       .clk                       (clk),
-      .rst_n                     (rst_n_sync),
+      .rst_n                     (sync_unit_rst_n[RESET_DMA]),
       .m_axi_awid                (m_axi_awid),
       .m_axi_awaddr              (m_axi_awaddr),
       .m_axi_awlen               (m_axi_awlen),
@@ -358,7 +377,7 @@ module apy_rns_top
 
   apy_rns_table u_table (
       .clk                     (clk),
-      .rst_n                   (rst_n_sync),
+      .rst_n                   (sync_unit_rst_n[RESET_TABLE]),
       .dma_table_land_valid    (dma_table_land_valid),
       .dma_table_land          (dma_table_land),
       .ctrl_table_check_valid  (ctrl_table_check_valid),
@@ -376,7 +395,7 @@ module apy_rns_top
       .MACS(MACS)
   ) u_tile (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (sync_unit_rst_n[RESET_TILE]),
       .dma_tile_land_valid(dma_tile_land_valid),
       .dma_tile_land      (dma_tile_land),
       .mac_tile_wb_valid  (mac_tile_wb_valid),
@@ -393,7 +412,7 @@ module apy_rns_top
       .MACS(MACS)
   ) u_keyfifo (
       .clk               (clk),
-      .rst_n             (rst_n_sync),
+      .rst_n             (sync_unit_rst_n[RESET_KEYFIFO]),
       .dma_key_land_valid(dma_key_land_valid),
       .dma_key_land      (dma_key_land),
       .mac_key_read_valid(mac_key_read_valid),
@@ -406,7 +425,7 @@ module apy_rns_top
       .MACS(MACS)
   ) u_obuf (
       .clk                 (clk),
-      .rst_n               (rst_n_sync),
+      .rst_n               (sync_unit_rst_n[RESET_OBUF]),
       .mac_obuf_write_valid(mac_obuf_write_valid),
       .mac_obuf_write_row  (mac_obuf_write_row),
       .mac_obuf_write_last (mac_obuf_write_last),
@@ -423,7 +442,7 @@ module apy_rns_top
       .MACS(MACS)
   ) u_mac (
       .clk                    (clk),
-      .rst_n                  (rst_n_sync),
+      .rst_n                  (sync_unit_rst_n[RESET_MAC]),
       .ctrl_mac_op_valid      (ctrl_mac_op_valid),
       .mac_ctrl_op_ready      (mac_ctrl_op_ready),
       .ctrl_mac_op            (ctrl_mac_op),

@@ -75,7 +75,20 @@ module apy_top
 
   localparam int unsigned TARGETS = KEY_BANKS + CORES;
 
+  // Reset release, one copy for each unit and core
+  localparam int unsigned RESET_REGS = 0;
+  localparam int unsigned RESET_DISPATCH = 1;
+  localparam int unsigned RESET_DMA = 2;
+  localparam int unsigned RESET_NOC = 3;
+  localparam int unsigned RESET_KEYMEM = 4;
+  localparam int unsigned RESET_CORE = 5;
+  localparam int unsigned RESETS = RESET_CORE + CORES;
+
+  logic         [ RESETS-1:0] sync_unit_rst_n;
+  // The register port's copy, which the bound monitors read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                       rst_n_sync;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register file and dispatcher
   ring_cfg_t    [  RINGS-1:0] regs_disp_ring_cfg;
@@ -141,11 +154,15 @@ module apy_top
   logic         [    CORES:0] noc_init_rsp_valid;
   logic         [    CORES:0] init_noc_rsp_credit;
 
-  apy_rst_sync u_rst_sync (
+  apy_rst_sync #(
+      .COPIES(RESETS)
+  ) u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
-      .rst_n_sync (rst_n_sync)
+      .rst_n_sync (sync_unit_rst_n)
   );
+
+  assign rst_n_sync = sync_unit_rst_n[RESET_REGS];
 
   // Only the masked block has a reseed interval
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,7 +174,7 @@ module apy_top
       .LANES(LANES)
   ) u_host_regs (
       .clk                      (clk),
-      .rst_n                    (rst_n_sync),
+      .rst_n                    (sync_unit_rst_n[RESET_REGS]),
       .s_axil_awaddr            (s_axil_awaddr),
       .s_axil_awprot            (s_axil_awprot),
       .s_axil_awvalid           (s_axil_awvalid),
@@ -198,7 +215,7 @@ module apy_top
       .CORES(CORES)
   ) u_dispatch (
       .clk                    (clk),
-      .rst_n                  (rst_n_sync),
+      .rst_n                  (sync_unit_rst_n[RESET_DISPATCH]),
       .regs_disp_ring_cfg     (regs_disp_ring_cfg),
       .regs_disp_enable_set   (regs_disp_enable_set),
       .regs_disp_enable_clear (regs_disp_enable_clear),
@@ -235,7 +252,7 @@ module apy_top
       .CORES(CORES)
   ) u_dma (
       .clk                  (clk),
-      .rst_n                (rst_n_sync),
+      .rst_n                (sync_unit_rst_n[RESET_DMA]),
       .m_axi_awid           (m_axi_awid),
       .m_axi_awaddr         (m_axi_awaddr),
       .m_axi_awlen          (m_axi_awlen),
@@ -296,7 +313,7 @@ module apy_top
       .CORES(CORES)
   ) u_noc (
       .clk                (clk),
-      .rst_n              (rst_n_sync),
+      .rst_n              (sync_unit_rst_n[RESET_NOC]),
       .init_noc_req_flit  (init_noc_req_flit),
       .init_noc_req_valid (init_noc_req_valid),
       .noc_init_req_credit(noc_init_req_credit),
@@ -313,7 +330,7 @@ module apy_top
 
   apy_keymem u_keymem (
       .clk                   (clk),
-      .rst_n                 (rst_n_sync),
+      .rst_n                 (sync_unit_rst_n[RESET_KEYMEM]),
       .noc_bank_req_flit     (noc_tgt_req_flit[KEY_BANKS-1:0]),
       .noc_bank_req_valid    (noc_tgt_req_valid[KEY_BANKS-1:0]),
       .bank_noc_req_credit   (tgt_noc_req_credit[KEY_BANKS-1:0]),
@@ -332,7 +349,7 @@ module apy_top
         .LANES  (LANES)
     ) u_core (
         .clk                    (clk),
-        .rst_n                  (rst_n_sync),
+        .rst_n                  (sync_unit_rst_n[RESET_CORE+core]),
         .disp_core_job_valid    (disp_core_job_valid[core]),
         .core_disp_job_ready    (core_disp_job_ready[core]),
         .disp_core_job          (disp_core_job),
