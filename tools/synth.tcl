@@ -23,37 +23,6 @@ if {$option(platform) eq ""} {
   error "the ASAP7 platform folder is not given"
 }
 
-# Units by instance name
-array set unit_of_instance {
-  u_lane      lane
-  u_exec      exec
-  u_seq       seq
-  u_spad      spad
-  u_twiddle   twiddle
-  u_mover     mover
-  u_keyport   keyport
-  u_noc       noc
-  u_keymem    keymem
-  u_dma       dma
-  u_dispatch  dispatch
-  u_host_regs host_regs
-  u_core      core
-  u_ctrl      ctrl
-  u_mac       mac
-  u_table     table
-  u_tile      tile
-  u_keyfifo   keyfifo
-  u_obuf      obuf
-  u_share0_lane lane
-  u_share1_lane lane
-  u_cross     cross
-  u_mask      mask
-  u_seed      seed
-  u_trivium   trivium
-  u_reduce    reduce
-  u_rd        dma_rd
-  u_wr        dma_wr
-}
 # Unit modules below each module that holds any
 array set units_below {
   apy_top  {apy_core apy_noc apy_keymem apy_dma apy_dispatch apy_host_regs}
@@ -68,30 +37,9 @@ array set units_below {
   apy_msk_mask {apy_msk_seed apy_msk_trivium apy_msk_reduce}
   apy_msk_dma  {apy_msk_dma_rd apy_msk_dma_wr}
 }
-# The masked core names its masked lanes u_lane, where the engine's core has
-# its butterfly lanes
-if {$option(top) eq "apy_msk_top"} {
-  set unit_of_instance(u_lane) msk_lane
-}
-set unit_order {
-  lane msk_lane cross exec seq spad twiddle mover keyport core noc keymem ctrl mac table tile keyfifo
-  obuf mask trivium seed reduce dma dma_rd dma_wr dispatch host_regs top
-}
-
-# Libraries
-# Standard cells first, because the first library sets the units (ps), then
-# the memory macros, whose own libraries count in ns.
-set lib_dir $option(platform)/lib/NLDM
-foreach name {
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  fakeram7_256x256.lib
-  fakeregfile_128x64.lib
-} {
-  read_liberty $lib_dir/$name
+source [file join [file dirname [info script]] synth_common.tcl]
+foreach library $library_files {
+  read_liberty $library
 }
 read_lef -tech $option(platform)/lef/asap7_tech_1x_201209.lef
 read_lef -library $option(platform)/lef/asap7sc7p5t_28_R_1x_220121a.lef
@@ -145,25 +93,6 @@ report_cell_usage > $option(out)/cells.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 report_memories > $option(out)/memories.txt
 
-# A unit built alone shows its own logic under its module name
-set top_label [expr {$option(top) in {apy_top apy_rns_top apy_msk_top} ? "top" : $option(top)}]
-
-# Unit of a pin or cell name
-# Kept levels are joined by a slash and flattened ones by a dot, so the last
-# kept instance before the cell names the unit.
-proc unit_of {name} {
-  global unit_of_instance top_label
-  set levels [lrange [split $name /] 0 end-1]
-  for {set i [expr {[llength $levels] - 1}]} {$i >= 0} {incr i -1} {
-    set instance [lindex [split [lindex $levels $i] .] end]
-    if {[info exists unit_of_instance($instance)]} {
-      return $unit_of_instance($instance)
-    }
-  }
-  return $top_label
-}
-
-set unit_order [lreplace $unit_order end end $top_label]
 foreach unit $unit_order {
   set worst($unit) 1e30
   set worst_pin($unit) {}
@@ -196,6 +125,14 @@ foreach endpoint $endpoints {
     incr failing($unit)
     set negative($unit) [expr {$negative($unit) + $slack}]
   }
+}
+
+# Worst recovery slack by unit, over every reset pin
+# The nets of the synchronizer's copies are ideal, as the constraints set, so
+# a top without them was not timed as meant.
+reset_registers slack_max
+if {$top_label eq "top" && [llength [get_nets -quiet u_rst_sync.g_copy*.release_q]] == 0} {
+  error "no reset copies of the synchronizer found in $option(top)"
 }
 
 foreach cell [get_cells *] {
@@ -263,22 +200,45 @@ if {[llength $failing_pins] > 0} {
 
 # Unit table, with the slack of the worst path again under pin loads alone
 set table [open $option(out)/units.txt w]
-puts $table [format "%-10s %9s %10s %12s %8s %6s %10s  %s" \
-  unit cells slack_ps tns_ps failing depth bare_ps endpoint]
+puts $table [format "%-10s %9s %10s %12s %8s %6s %10s %8s %11s  %s" \
+  unit cells slack_ps tns_ps failing depth bare_ps resets recovery_ps endpoint]
 foreach unit $unit_order {
   if {$worst_pin($unit) eq "" && $cells($unit) == 0} {
     continue
   }
+  set recovery -
+  if {$reset_count($unit) > 0} {
+    set recovery [format %.1f $reset_worst($unit)]
+  }
   if {$worst_pin($unit) eq ""} {
-    puts $table [format "%-10s %9d %10s %12s %8s %6s %10s  %s" \
-      $unit $cells($unit) - - - - - -]
+    puts $table [format "%-10s %9d %10s %12s %8s %6s %10s %8d %11s  %s" \
+      $unit $cells($unit) - - - - - $reset_count($unit) $recovery -]
     continue
   }
   if {![info exists depth($unit)]} {
     error "no path reported for unit $unit"
   }
-  puts $table [format "%-10s %9d %10.1f %12.1f %8d %6d %10s  %s" \
+  puts $table [format "%-10s %9d %10.1f %12.1f %8d %6d %10s %8d %11s  %s" \
     $unit $cells($unit) $worst($unit) $negative($unit) $failing($unit) $depth($unit) \
-    $bare($unit) [get_full_name $worst_pin($unit)]]
+    $bare($unit) $reset_count($unit) $recovery [get_full_name $worst_pin($unit)]]
 }
 close $table
+
+# Worst recovery path of each unit, and the reset registers left untimed
+set reset_pins {}
+foreach unit $unit_order {
+  if {$reset_pin($unit) ne ""} {
+    lappend reset_pins $reset_pin($unit)
+  }
+}
+if {[llength $reset_pins] > 0} {
+  report_checks -to $reset_pins -path_count [llength $reset_pins] > $option(out)/recovery.txt
+}
+set untimed_file [open $option(out)/reset_untimed.txt w]
+foreach register $reset_untimed {
+  puts $untimed_file $register
+}
+close $untimed_file
+if {$top_label eq "top" && [llength $reset_untimed] > 0} {
+  error "[llength $reset_untimed] reset registers are not timed, listed in reset_untimed.txt"
+}
