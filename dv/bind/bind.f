@@ -18,3 +18,4 @@ dv/bind/apy_dma_cmd_sva.sv
 dv/bind/apy_mont_mul_formal_sva.sv
 dv/bind/apy_noc_formal_sva.sv
 dv/bind/apy_keymem_formal_sva.sv
+dv/bind/apy_rst_sync_sva.sv

@@ -18,3 +18,4 @@ dv/bind/apy_mover_arb_sva.sv
 dv/bind/apy_lane_sva.sv
 dv/bind/apy_mont_mul_sva.sv
 dv/bind/apy_msk_dma_ct_sva.sv
+dv/bind/apy_rst_sync_sva.sv
