@@ -533,6 +533,21 @@ Reset
 -----
 
 There is one clock and one active-low reset, asserted asynchronously and
-released through ``apy_rst_sync``. Every control flop is reset. Data-path
-flops and RAM contents are not, and no value of theirs is used before it is
-written, which the random-initial-state runs check.
+released through ``apy_rst_sync`` on the second clock edge after ``rst_n``
+rises. The synchronizer's first flop is shared, and its second flop has one
+copy for each unit of the top (host registers, dispatcher, DMA, network and
+key memory) and one for each core. Each copy drives the reset port of its
+unit or core alone, and all copies release on the same edge. Every control
+flop is reset. Data-path flops and RAM contents are not, and no value of
+theirs is used before it is written, which the random-initial-state runs
+check.
+
+The path from ``rst_n`` into the synchronizer is the only timing exception on
+a reset pin. It is a false path because ``rst_n`` is asynchronous and the
+first flop retimes its release. ``make synth`` times recovery and removal at
+every other reset pin of the design, from the copy that drives it, with each
+copy's net taken as ideal (no load and no wire delay). The path from the first
+flop to each copy is an ordinary data path. Each unit's own layout
+(``make pnr``) buffers the net behind its reset port and times every reset pin
+from that port under the input budget, which stands for the wire from the
+copy at the top, as it does for every other signal between units.

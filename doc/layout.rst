@@ -148,12 +148,18 @@ Four scripts hook into the flow:
      - after the final report
      - writes ``signoff.txt``
 
-Until placement the synchronized reset is one unbuffered net, so the
-constraints leave the recovery and removal checks out while
-``APY_TIME_RESET`` is 0. Placement buffers that net, and the first hook sets
-``APY_TIME_RESET`` to 1 and takes the exception back. From the clock tree on,
-every reset pin is timed. Set and clear pins that a tie cell holds off have
-nothing to time and are not counted.
+A block takes its reset at its ``rst_n`` port, which in the chip is driven
+by the block's own copy of the reset synchronizer's last flop in the top.
+Until placement that net is unbuffered, so the constraints leave the recovery
+and removal checks out while ``APY_TIME_RESET`` is 0. Placement buffers the
+net, and the first hook sets ``APY_TIME_RESET`` to 1 and takes the exception
+back. From the clock tree on, every reset pin is timed from the port under
+the input budget. Set and clear pins that a tie cell holds off have nothing
+to time and are not counted. The two blocks that hold a top (the RNS control
+unit with the DMA, and the Mask sequencer with the DMA) hold the synchronizer
+as well. There the exception is only on the path from ``rst_n`` into the
+synchronizer, and every other reset pin is timed from synthesis on, as in
+``make synth``.
 
 Every input carries a minimum delay of 20 ps against the ideal clock, while
 the clock tree reaches the registers some 250 to 300 ps late. Each input path

@@ -330,6 +330,18 @@ Checkers
      - ``apy_msk_top``
      - no port transfer in reset, RREADY and BREADY high out of reset
 
+Reset
+-----
+
+Apiary-Mask has one clock and one active-low reset, released through the
+engine's reset synchronizer (*Apiary-NTT architecture*, *Reset*). Its last
+flop has one copy for each unit: host registers, control unit, masked core,
+mask unit and DMA. The top gates the register port's B and R valids with the
+host registers' copy, and the entropy ready and the manager port's RREADY and
+BREADY with the copies of the mask unit and the DMA. Reset pins are timed as
+in the engine, in ``make synth-msk`` from the copies and in each unit's layout
+from its port.
+
 Builds
 ------
 

@@ -190,3 +190,13 @@ job's queued requests and lands its reads as drained. Its operations run
 through the lanes as usual, and the DMA drops their output blocks without a
 write burst. The job ends once the MAC array reports it done and the DMA
 reports its writes done.
+
+Reset
+-----
+
+Apiary-RNS has one clock and one active-low reset, released through the
+engine's reset synchronizer (*Apiary-NTT architecture*, *Reset*). Its last
+flop has one copy for each unit: host registers, control unit, DMA, table
+store, tile buffer, key FIFO, output buffer and MAC array. Reset pins are
+timed as in the engine, in ``make synth-rns`` from the copies and in each
+unit's layout from its port.
