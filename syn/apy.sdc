@@ -30,23 +30,24 @@ set_max_fanout 24 [current_design]
 # Reset
 # In a top, rst_n reaches only the clear pins of the reset synchronizer. Reset
 # asserts asynchronously and the synchronizer's first stage retimes its
-# release, so that input is a false path, the only one on a reset pin. Every
-# other reset pin is timed for recovery and removal from the copy of the
-# synchronizer's last stage that drives it. Each copy's net is the reset port
-# of one unit or core, which that unit's layout buffers and times from its
-# port under the input budget, so synthesis takes the net as ideal.
+# release, so that input is a false path, the only lasting exception on a
+# reset pin. Every other reset pin is timed for recovery and removal from the
+# copy of the synchronizer's last stage that drives it. Each copy's net is the
+# reset port of one unit or core, which that unit's layout buffers and times
+# from its port under the input budget, so the whole design takes the net as
+# ideal.
 set reset_copies [get_cells -quiet u_rst_sync.g_copy*]
 if {[llength $reset_copies] > 0} {
   set_false_path -from [get_ports rst_n]
   set_ideal_network [get_nets u_rst_sync.g_copy*.release_q]
 }
 
-# Block reset before the clock tree
-# A block laid out alone takes its reset at a port, and until placement that
-# net is unbuffered, so its recovery check says nothing about the chip. Once
-# the net is buffered, the layout flow sets APY_TIME_RESET to 1 and takes this
-# exception back (syn/time_reset.tcl).
-if {[llength $reset_copies] == 0
-    && (![info exists ::env(APY_TIME_RESET)] || !$::env(APY_TIME_RESET))} {
+# Reset pins until the reset nets are buffered
+# Synthesis leaves reset nets to layout, and until placement they are
+# unbuffered, so their recovery checks say nothing about the chip and must not
+# steer synthesis or placement. Once the nets are built, the layout flow (after
+# placement) and the timing of the whole design (after synthesis) set
+# APY_TIME_RESET to 1 and take this exception back (syn/time_reset.tcl).
+if {![info exists ::env(APY_TIME_RESET)] || !$::env(APY_TIME_RESET)} {
   set_false_path -to [all_registers -async_pins]
 }
