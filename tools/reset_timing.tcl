@@ -1,7 +1,7 @@
 # Reset recovery and removal of a synthesized netlist, by unit, in laypnr
 # gatesyn times no hold, so removal is timed here on its netlist.
 
-foreach name {SYNTH_TOP SYNTH_OUT SYNTH_SDC ASAP7_PLATFORM} {
+foreach name {SYNTH_TOP SYNTH_OUT SYNTH_SDC SYNTH_RESET_HOOK ASAP7_PLATFORM} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "$name is not set"
   }
@@ -16,6 +16,7 @@ foreach library $library_files {
 read_verilog $out/netlist.v
 link_design $option(top)
 read_sdc $::env(SYNTH_SDC)
+source $::env(SYNTH_RESET_HOOK)
 
 # Ideal reset copies
 # laypnr passes over set_ideal_network, so each copy's net gets a load of

@@ -23,7 +23,7 @@ define synth_block
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "synth $(1) $(2)"
 	@$(SYNTH) tools/synth.tcl top $(1) params "$(2)" platform $(ASAP7_PLATFORM) \
-	  sdc syn/apy.sdc files $(4) threads $(SYNTH_THREADS) out $(3) > $(3)/synth.log 2>&1 \
+	  sdc syn/apy.sdc reset syn/time_reset.tcl files $(4) threads $(SYNTH_THREADS) out $(3) > $(3)/synth.log 2>&1 \
 	  || { tail -20 $(3)/synth.log; exit 1; }
 	@for report in results.txt cells.txt units.txt netlist.v; do \
 	  test -s $(3)/$$report || { echo "missing report $(3)/$$report"; exit 1; }; \
@@ -39,7 +39,8 @@ endef
 # registers as in units.txt, and only the synchronizer's may go untimed.
 define synth_reset
 	@echo "reset timing $(1)"
-	@SYNTH_TOP=$(1) SYNTH_OUT=$(2) SYNTH_SDC=syn/apy.sdc ASAP7_PLATFORM=$(ASAP7_PLATFORM) \
+	@SYNTH_TOP=$(1) SYNTH_OUT=$(2) SYNTH_SDC=syn/apy.sdc SYNTH_RESET_HOOK=syn/time_reset.tcl \
+	  ASAP7_PLATFORM=$(ASAP7_PLATFORM) \
 	  $(PNR) -no_init -no_splash -threads $(SYNTH_THREADS) -exit tools/reset_timing.tcl \
 	  > $(2)/reset_timing.log 2>&1 || { tail -20 $(2)/reset_timing.log; exit 1; }
 	@test -s $(2)/reset.txt || { echo "missing report $(2)/reset.txt"; exit 1; }

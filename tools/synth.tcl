@@ -6,6 +6,7 @@ array set option {
   params   {}
   platform {}
   sdc      syn/apy.sdc
+  reset    syn/time_reset.tcl
   files    rtl/apy.f
   out      build/synth
   threads  8
@@ -85,6 +86,10 @@ set_thread_count $option(threads)
 
 read_sdc $option(sdc)
 synthesize
+
+# The constraints leave reset pins untimed while synthesis runs, as in layout
+# until placement, and the reset hook takes that back for the reports
+source $option(reset)
 
 file mkdir $option(out)/paths
 write_netlist $option(out)/netlist.v
