@@ -542,12 +542,14 @@ flop is reset. Data-path flops and RAM contents are not, and no value of
 theirs is used before it is written, which the random-initial-state runs
 check.
 
-The path from ``rst_n`` into the synchronizer is the only timing exception on
-a reset pin. It is a false path because ``rst_n`` is asynchronous and the
-first flop retimes its release. ``make synth`` times recovery and removal at
-every other reset pin of the design, from the copy that drives it, with each
-copy's net taken as ideal (no load and no wire delay). The path from the first
-flop to each copy is an ordinary data path. Each unit's own layout
-(``make pnr``) buffers the net behind its reset port and times every reset pin
-from that port under the input budget, which stands for the wire from the
-copy at the top, as it does for every other signal between units.
+The path from ``rst_n`` into the synchronizer is the only lasting timing
+exception on a reset pin. It is a false path because ``rst_n`` is
+asynchronous and the first flop retimes its release. ``make synth`` times
+recovery and removal at every other reset pin of the design, from the copy
+that drives it, with each copy's net taken as ideal (no load and no wire
+delay). The path from the first flop to each copy is an ordinary data path.
+Each unit's own layout (``make pnr``) buffers the net behind its reset port
+and times every reset pin from that port under the input budget, which stands
+for the wire from the copy at the top, as it does for every other signal
+between units. Until the reset nets are built, synthesis and placement leave
+reset pins untimed, and both runs time them afterwards.

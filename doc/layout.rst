@@ -156,10 +156,11 @@ net, and the first hook sets ``APY_TIME_RESET`` to 1 and takes the exception
 back. From the clock tree on, every reset pin is timed from the port under
 the input budget. Set and clear pins that a tie cell holds off have nothing
 to time and are not counted. The two blocks that hold a top (the RNS control
-unit with the DMA, and the Mask sequencer with the DMA) hold the synchronizer
-as well. There the exception is only on the path from ``rst_n`` into the
-synchronizer, and every other reset pin is timed from synthesis on, as in
-``make synth``.
+unit with the DMA, and the Mask sequencer with the DMA) hold the reset
+synchronizer as well. There the false path from ``rst_n`` into the
+synchronizer stays after the hook, and every other reset pin is timed from
+its copy of the synchronizer's last flop. ``make synth`` runs the same hook
+after synthesis.
 
 Every input carries a minimum delay of 20 ps against the ideal clock, while
 the clock tree reaches the registers some 250 to 300 ps late. Each input path
