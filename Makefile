@@ -141,7 +141,7 @@ unit-%:
 
 top-random: vectors
 	$(TOP_RUN) --vectors $(VECTORS) --build $(BUILD)/top_random --simulators sim \
-	  --tests $(RANDOM_INIT_TESTS) --extra "$(call SIM_RANDOM_INIT,$(SEED))"
+	  --tests $(RANDOM_INIT_TESTS) --extra "$(call SIM_RANDOM_INIT,$(SEED)) +tb_random_start"
 
 # Figures of the default build from the top-level logs, and the constant-time pair
 perf: top ct-compare
@@ -209,7 +209,7 @@ rns-top: rns-vectors
 
 rns-top-random: rns-vectors
 	$(RNS_RUN) --build $(BUILD)/rns_top_random --simulators sim --tests $(RNS_RANDOM_INIT_TESTS) \
-	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_rns_top)"
+	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_rns_top) +tb_random_start"
 
 # The figures read the simulator's logs of rns-top
 rns-perf: rns-top

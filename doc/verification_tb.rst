@@ -5,9 +5,10 @@ The top-level testbench (``tb_top``) drives ``apy_top`` through its two ports
 and checks what the block writes to host memory against the reference model.
 Everything it expects comes from the model's vectors and from the interface
 specification, so a test can only pass when the block and the model agree at
-the ports. It looks inside the block in one place only, to count the cycles
+the ports. It looks inside the block in two places only: it counts the cycles
 in which a key fault and a DMA fault meet at a sequencer (see *Meeting
-faults*).
+faults*), and in runs from a random initial state it pulses the outputs of the
+reset synchronizer (see *Random initial state*).
 
 One test is one folder of vectors written by the model, given with
 ``+vectors=DIR``. The folder's name is the test's name. The testbench loads the
@@ -194,9 +195,24 @@ The testbench models the block's two-stage reset synchronizer to know when the
 block is in reset. ``rst_n`` is asserted before the first clock edge, and the
 ``X`` command of the script asserts it for one to six cycles. The memory model
 and the checkers are reset by ``rst_n`` itself. The reset and unknown-value
-checks start at the first clock edge, because a flop whose reset is already low
-when simulation starts from a random state sees no negedge and clears only on
-that edge.
+checks start at the first clock edge.
+
+Random initial state
+--------------------
+
+``make top-random``, ``make rns-top-random`` and ``make msk-top-random`` start
+every flop of the block at a random value and pass ``+tb_random_start`` to the
+testbench. The last stage of the reset synchronizer holds one copy of the reset
+for each unit and core. A copy that starts at 0 makes no falling edge when
+``rst_n`` asserts, so the simulator would leave its unit's flops at their random
+values until the first clock edge, where the block's checkers sample them and
+fail. In silicon the clear is level-sensitive and holds the unit for as long as
+its copy is low.
+
+To model this, the testbench forces every copy high for one time unit after
+``rst_n`` asserts and then releases it. Each copy falls back to 0 and clears
+its unit, while the rest of the start state stays random and every check runs
+from the first clock edge.
 
 Meeting faults
 --------------

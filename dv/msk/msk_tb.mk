@@ -40,7 +40,7 @@ msk-top: msk-vectors msk-rtl
 
 msk-top-random: msk-vectors msk-rtl
 	$(MSK_RUN) --build $(BUILD)/msk_top_random --simulators sim --tests $(MSK_RANDOM_INIT_TESTS) \
-	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_msk_top)"
+	  --extra "$(call SIM_RANDOM_INIT,$(SEED),apy_msk_top) +tb_random_start"
 
 # The figures read the simulator's logs of msk-top
 msk-perf: msk-top

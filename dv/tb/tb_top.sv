@@ -946,6 +946,22 @@ module tb_top;
     // Assert reset before the first edge so that every flop sees it
     #1 rst_n = 1'b0;
 
+    // Reset copies in random-start runs
+    // A copy that starts at 0 makes no falling edge when rst_n asserts, so its
+    // unit would keep its random state until the first clock edge. We pulse
+    // every copy high and let it fall, which clears each unit as the
+    // level-sensitive clear does in silicon. Unlike leaving the synchronizer
+    // out of the random part or skipping the checkers' first edge, this keeps
+    // the whole start state random and every check from the first edge. The
+    // release is forked so that the sequence goes on in this time step, as the
+    // entropy model takes its limits on this edge of rst_n.
+    if ($test$plusargs("tb_random_start")) begin
+      force u_dut.u_rst_sync.rst_n_sync = '1;
+      fork
+        #1 release u_dut.u_rst_sync.rst_n_sync;
+      join_none
+    end
+
     verbose = $test$plusargs("tb_verbose");
     keep_going = $test$plusargs("tb_keep_going");
     if (!$value$plusargs("seed=%d", seed)) begin
