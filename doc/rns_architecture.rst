@@ -210,3 +210,13 @@ reports the error to the control unit as a data-error event, one job a
 cycle. Because the job's writes done waits for that event, the control unit
 raises the stop before the job can end, even when the error comes on the
 job's last write burst, and the held stop ends with its job.
+
+Reset
+-----
+
+Apiary-RNS has one clock and one active-low reset, released through the
+engine's reset synchronizer (*Apiary-NTT architecture*, *Reset*). Its last
+flop has one copy for each unit: host registers, control unit, DMA, table
+store, tile buffer, key FIFO, output buffer and MAC array. Reset pins are
+timed as in the engine, in ``make synth-rns`` from the copies and in each
+unit's layout from its port.
