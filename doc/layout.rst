@@ -33,11 +33,11 @@ Blocks
    * - host registers
      - ``apy_host_regs``
      - CORES = 8, LANES = 4
-     - 6,398
+     - 6,409
    * - sequencer
      - ``apy_seq``
      - default
-     - 11,643
+     - 11,621
    * - scratchpad, 48 register-file macros
      - ``apy_spad``
      - default
@@ -73,11 +73,11 @@ Blocks
    * - DMA command queue
      - ``apy_dma_cmd``
      - CORES = 8
-     - 7,106
+     - 8,583
    * - DMA issue stage
      - ``apy_dma_issue``
      - CORES = 8
-     - 22,081
+     - 22,512
    * - DMA read path
      - ``apy_dma_rd``
      - CORES = 8
@@ -231,19 +231,13 @@ up the target:
 Results
 -------
 
-The table is the output of ``make pnr`` with slacks in ps. It was run in
-two parts on a machine shared with other jobs: the host registers and the
-scratchpad on one core (``make pnr PNR_BLOCKS="apy_host_regs apy_spad"``),
-and the other fifteen blocks on two, which took 48 minutes. The host
-registers, sequencer, lane, compute pipeline and twiddle store were then laid
-out again one by one (``make pnr-block``) on the tree of this commit, after
-the shared compressor module and the Mask block's parameters changed them,
-and their rows are from those runs. The other blocks' RTL has changed since
-only by a FIFO parameter that is off by default, and was not laid out again.
-The compute pipeline no longer holds the lanes, which moved to the core. The routed cells column counts the
-routed block without fill, taps and macros, hold buffers included. The
-layout column is the time of the flow alone in minutes, without synthesis
-and the proof.
+The three tables of this document are the output of one ``make pnr`` of
+all 41 blocks on the tree of this commit, with slacks in ps. The blocks were
+laid out in three streams of ``make pnr-block`` side by side, each flow on
+three threads, on a machine shared with other jobs, and ``make pnr-table``
+printed the table. The routed cells column counts the routed block without
+fill, taps and macros, hold buffers included. The layout column is the time
+of the flow alone in minutes, without synthesis and the proof.
 
 .. list-table::
    :header-rows: 1
@@ -270,19 +264,19 @@ and the proof.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.3
      - pass
    * - ``apy_seq``
-     - 11,632
-     - 17,562
-     - 658.8
-     - 54.4
-     - 1374.0
-     - 23.7
+     - 11,621
+     - 17,160
+     - 664.4
+     - 57.6
+     - 1376.1
+     - 23.9
      - 0
      - 0
      - equal
-     - 1.8
+     - 1.2
      - pass
    * - ``apy_spad``
      - 3,841
@@ -294,7 +288,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 10.1
+     - 3.1
      - pass
    * - ``apy_mover``
      - 13,133
@@ -306,7 +300,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 4.2
+     - 1.9
      - pass
    * - ``apy_keyport``
      - 18,631
@@ -318,7 +312,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 2.9
+     - 1.3
      - pass
    * - ``apy_lane``
      - 15,389
@@ -330,7 +324,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 1.9
+     - 1.3
      - pass
    * - ``apy_exec``
      - 12,116
@@ -342,7 +336,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 1.6
+     - 1.4
      - pass
    * - ``apy_twiddle``
      - 44,139
@@ -354,31 +348,31 @@ and the proof.
      - 0
      - 0
      - equal
-     - 3.2
+     - 2.5
      - pass, whole
    * - ``apy_dma_cmd``
-     - 7,106
-     - 10,034
-     - 525.2
-     - 78.0
-     - 1030.0
-     - 34.2
+     - 8,583
+     - 11,818
+     - 560.2
+     - 78.1
+     - 1044.4
+     - 38.5
      - 0
      - 0
      - equal
-     - 1.9
+     - 1.4
      - pass
    * - ``apy_dma_issue``
-     - 22,081
-     - 30,545
-     - 502.6
-     - 64.6
-     - 1058.1
-     - 23.2
+     - 22,512
+     - 30,969
+     - 519.1
+     - 66.7
+     - 1057.9
+     - 28.7
      - 0
      - 0
      - equal
-     - 2.0
+     - 1.5
      - pass
    * - ``apy_dma_rd``
      - 8,576
@@ -390,7 +384,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 1.4
+     - 1.5
      - pass
    * - ``apy_dma_wr``
      - 18,576
@@ -402,7 +396,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 3.8
+     - 1.9
      - pass
    * - ``apy_dma_out``
      - 10,381
@@ -414,7 +408,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 1.5
+     - 1.4
      - pass
    * - network request plane
      - 26,698
@@ -450,7 +444,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 2.4
+     - 1.9
      - pass
    * - ``apy_dispatch``
      - 19,752
@@ -462,7 +456,7 @@ and the proof.
      - 0
      - 0
      - equal
-     - 2.4
+     - 1.6
      - pass
 
 Every block routes every net with no router violation, meets setup and hold
@@ -507,7 +501,7 @@ configuration words).
    * - control (rings, jobs, sequencer)
      - ``apy_rns_ctrl``
      - default
-     - 27,648
+     - 27,800
    * - MAC lane
      - ``apy_rns_lane``
      - WIDTH = 32, GROUPS = 4, as at MACS = 16
@@ -519,7 +513,7 @@ configuration words).
    * - DMA
      - ``apy_rns_dma``
      - default
-     - 16,372
+     - 16,428
    * - table store, 24 register-file macros
      - ``apy_rns_table``
      - default
@@ -593,13 +587,8 @@ no lane figure.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr PNR_BLOCKS='$(PNR_RNS_BLOCKS)'``, with
-slacks in ps. The whole run took 34 minutes on two cores of a machine shared
-with other jobs. The lane, the MAC array and the host registers were then
-laid out again one by one (``make pnr-block``) on the tree of this commit,
-after one modulus pipeline in the array came to serve every lane, and their
-rows are from those runs. The routed cells column counts
-the block without fill, taps and macros.
+The table is from the same ``make pnr`` run as the engine's, with slacks in
+ps. The routed cells column counts the block without fill, taps and macros.
 
 .. list-table::
    :header-rows: 1
@@ -618,17 +607,17 @@ the block without fill, taps and macros.
      - layout min
      - result
    * - ``apy_rns_ctrl``
-     - 27,648
-     - 34,320
+     - 27,800
+     - 33,971
      - 0
-     - 726.6
-     - 68.5
-     - 1194.4
-     - 31.7
+     - 694.4
+     - 57.4
+     - 1143.1
+     - 25.5
      - 0
      - 0
      - equal
-     - 5.7
+     - 1.7
      - pass
    * - ``apy_rns_lane``
      - 15,001
@@ -641,7 +630,7 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.3
      - pass
    * - ``apy_rns_mac``
      - 8,984
@@ -654,20 +643,20 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.8
+     - 1.3
      - pass
    * - ``apy_rns_dma``
-     - 16,372
-     - 24,058
+     - 16,428
+     - 24,154
      - 0
-     - 757.9
-     - 73.7
-     - 1149.9
-     - 33.6
+     - 619.2
+     - 74.3
+     - 1082.1
+     - 33.7
      - 0
      - 0
      - equal
-     - 5.5
+     - 1.4
      - pass
    * - ``apy_rns_table``
      - 4,922
@@ -680,7 +669,7 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 3.9
+     - 1.8
      - pass
    * - ``apy_rns_tile``
      - 1,164
@@ -693,7 +682,7 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 3.2
+     - 1.2
      - pass
    * - ``apy_rns_keyfifo``
      - 568
@@ -706,7 +695,7 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 2.8
+     - 1.1
      - pass
    * - ``apy_rns_obuf``
      - 361
@@ -719,7 +708,7 @@ the block without fill, taps and macros.
      - 0
      - 0
      - equal
-     - 2.3
+     - 0.9
      - pass
    * - host registers (``apy_host_regs``)
      - 5,689
@@ -784,23 +773,23 @@ registers, and the Mask identity and configuration words).
    * - DMA read half
      - ``apy_msk_dma_rd``
      - LAND_W = 9, as in ``apy_msk_dma``
-     - 21,811
+     - 21,842
    * - DMA write half
      - ``apy_msk_dma_wr``
      - default
-     - 36,168
+     - 36,433
    * - DMA, rest
      - ``apy_msk_dma``
      - default, both halves as boxes
-     - 2,852
+     - 2,887
    * - control
      - ``apy_msk_ctrl``
      - default
-     - 15,636
+     - 15,759
    * - core, rest
      - ``apy_msk_core``
      - LANES = 2, every unit as a box
-     - 1,794
+     - 1,789
    * - host registers
      - ``apy_host_regs``
      - CORES = 1, LANES = 2, Mask words and registers
@@ -808,7 +797,7 @@ registers, and the Mask identity and configuration words).
    * - sequencer
      - ``apy_seq``
      - MASKED = 1
-     - 11,654
+     - 11,562
    * - compute pipeline
      - ``apy_exec``
      - LANES = 2, SHARES = 2, LANE_STAGES = 11, LANE_LEAD = 4
@@ -865,11 +854,9 @@ no entropy port.
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-table`` for the Mask blocks, after
-``make pnr-block`` had laid out each in turn on two cores of a machine
-shared with other jobs. The flow took 34.5 minutes over the fifteen blocks.
-Slacks are in ps, and the routed cells column counts the block without
-fill, taps and macros.
+The table is from the same ``make pnr`` run as the engine's. Slacks are in
+ps, and the routed cells column counts the block without fill, taps and
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -896,7 +883,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.4
+     - 0.9
      - pass
    * - ``apy_msk_cross``
      - 25,543
@@ -908,7 +895,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 2.5
+     - 1.4
      - pass
    * - ``apy_msk_mask``
      - 9,308
@@ -920,7 +907,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 2.0
+     - 1.1
      - pass
    * - ``apy_msk_reduce``
      - 7,798
@@ -932,67 +919,67 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.1
      - pass
    * - ``apy_msk_dma_rd``
-     - 21,811
-     - 26,977
-     - 958.9
-     - 59.5
-     - 1304.9
-     - 27.6
+     - 21,842
+     - 27,058
+     - 823.4
+     - 60.5
+     - 1194.6
+     - 24.6
      - 0
      - 0
      - equal
-     - 1.8
+     - 1.3
      - pass
    * - ``apy_msk_dma_wr``
-     - 36,168
-     - 45,798
-     - 951.2
-     - 67.9
-     - 1234.0
-     - 29.3
+     - 36,433
+     - 46,125
+     - 963.6
+     - 66.9
+     - 1250.6
+     - 29.6
      - 0
      - 0
      - equal
-     - 3.5
+     - 1.9
      - pass
    * - ``apy_msk_dma``
-     - 2,852
-     - 11,886
-     - 513.2
-     - 80.0
-     - 1016.1
-     - 38.8
+     - 2,887
+     - 11,942
+     - 435.6
+     - 78.7
+     - 978.2
+     - 39.3
      - 0
      - 0
      - equal
-     - 1.7
+     - 1.3
      - pass
    * - ``apy_msk_ctrl``
-     - 15,636
-     - 22,071
-     - 829.9
-     - 43.2
-     - 1196.1
-     - 21.6
+     - 15,759
+     - 22,294
+     - 821.1
+     - 39.2
+     - 1192.3
+     - 19.9
      - 0
      - 0
      - equal
-     - 2.9
+     - 1.5
      - pass
    * - ``apy_msk_core``
-     - 1,794
-     - 2,571
-     - 1172.5
-     - 51.8
-     - 1342.8
-     - 28.1
+     - 1,789
+     - 2,587
+     - 1168.0
+     - 56.1
+     - 1339.2
+     - 30.6
      - 0
      - 0
      - equal
-     - 2.4
+     - 1.3
      - pass
    * - ``apy_msk_host_regs``
      - 5,757
@@ -1004,19 +991,19 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.4
+     - 1.2
      - pass
    * - ``apy_msk_seq``
-     - 11,654
-     - 17,576
-     - 669.1
-     - 57.8
-     - 1379.5
-     - 22.8
+     - 11,562
+     - 17,718
+     - 670.8
+     - 57.9
+     - 1379.1
+     - 24.2
      - 0
      - 0
      - equal
-     - 3.0
+     - 1.4
      - pass
    * - ``apy_msk_exec``
      - 23,078
@@ -1028,7 +1015,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 2.3
+     - 1.8
      - pass
    * - ``apy_msk_mover``
      - 13,541
@@ -1040,7 +1027,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 3.4
+     - 1.9
      - pass
    * - ``apy_msk_twiddle``
      - 33,824
@@ -1052,7 +1039,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 3.5
+     - 1.8
      - pass
    * - ``apy_msk_mont_mul``
      - 11,588
@@ -1064,7 +1051,7 @@ fill, taps and macros.
      - 0
      - 0
      - equal
-     - 1.4
+     - 1.2
      - pass
 
 Every block routes every net with no router violation, meets setup and hold

@@ -146,26 +146,21 @@ Every block is laid out alone from the one flow configuration and SDC in
 cells where its size allows. All seventeen blocks route every net with no
 router violation, meet setup and hold at the slow (WC) and fast (BC) corners
 at 400 MHz with their reset pins timed, and are proved equal to their RTL.
-The host registers, sequencer, lane, compute pipeline and twiddle store were
-laid out again after the shared compressor module and the Mask block's
-parameters changed them, the lane again after it took zero multiplier
-operands in PADD and PSUB, the compute pipeline again after its one-lane
-build became a working one, and the target port after its landing depth
-became a parameter (same figures). The other blocks' RTL changed only by a
-FIFO parameter that is off by default. Slacks are in ps.
+The figures of the three blocks' tables are from one `make pnr` of all 41
+blocks on the tree of this release. Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
 | host registers | CORES = 8, LANES = 4 | 6,409 | 1,176 | 90 | 1,346 | 43 |
-| sequencer | default | 11,632 | 659 | 54 | 1,374 | 24 |
+| sequencer | default | 11,621 | 664 | 58 | 1,376 | 24 |
 | scratchpad, 48 register-file macros | default | 3,841 | 915 | 57 | 1,238 | 40 |
 | mover, 5 register-file macros | default | 13,133 | 985 | 58 | 1,523 | 23 |
 | key port | default | 18,631 | 1,406 | 50 | 1,731 | 22 |
 | lane | default | 15,389 | 906 | 71 | 1,480 | 33 |
 | compute pipeline (lanes now in the core) | LANES = 1 | 12,116 | 1,454 | 56 | 1,776 | 24 |
 | twiddle store (laid out whole) | LANES = 1 | 44,139 | 1,181 | 77 | 1,640 | 34 |
-| DMA command queue | CORES = 8 | 7,106 | 525 | 78 | 1,030 | 34 |
-| DMA issue stage | CORES = 8 | 22,081 | 503 | 65 | 1,058 | 23 |
+| DMA command queue | CORES = 8 | 8,583 | 560 | 78 | 1,044 | 39 |
+| DMA issue stage | CORES = 8 | 22,512 | 519 | 67 | 1,058 | 29 |
 | DMA read path, 8 register-file macros | CORES = 8 | 8,576 | 596 | 76 | 1,071 | 17 |
 | DMA write path, 8 register-file macros | CORES = 8 | 18,576 | 309 | 75 | 933 | 18 |
 | DMA network port | CORES = 8 | 10,381 | 977 | 65 | 1,247 | 31 |
@@ -345,16 +340,15 @@ the array's own logic as a block of its own, with the sixteen lanes cut out
 and their pins made ports of the block. All nine blocks route every net with
 no router violation, meet setup and hold at the slow (WC) and fast (BC)
 corners at 400 MHz with their reset pins timed, and are proved equal to their
-RTL (the array with its lanes as boxes compared at their pins). The lane,
-the array and the host registers were laid out again after one modulus
-pipeline in the array came to serve every lane. Slacks are in ps.
+RTL (the array with its lanes as boxes compared at their pins). Slacks are
+in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
-| control (rings, jobs, sequencer) | default | 27,648 | 727 | 69 | 1,194 | 32 |
+| control (rings, jobs, sequencer) | default | 27,800 | 694 | 57 | 1,143 | 26 |
 | MAC lane | WIDTH = 32, GROUPS = 4 | 15,001 | 893 | 74 | 1,479 | 29 |
 | MAC array around its lanes, with the modulus pipeline | MACS = 16, lanes as boxes | 8,984 | 1,131 | 60 | 1,636 | 27 |
-| DMA | default | 16,372 | 758 | 74 | 1,150 | 34 |
+| DMA | default | 16,428 | 619 | 74 | 1,082 | 34 |
 | table store, 24 register-file macros | default | 4,922 | 1,101 | 76 | 1,536 | 36 |
 | tile buffer, 16 register-file macros | MACS = 16 | 1,164 | 1,200 | 113 | 1,587 | 40 |
 | key FIFO, 8 register-file macros | MACS = 16 | 568 | 539 | 92 | 1,226 | 30 |
@@ -561,17 +555,17 @@ boxes compared at their pins. Slacks are in ps.
 | cross unit | default | 25,543 | 1,214 | 50 | 1,661 | 23 |
 | mask unit with Trivium streams and seed buffer | LANES = 2, reductions as boxes | 9,308 | 1,609 | 66 | 1,808 | 27 |
 | mask reduction | default | 7,798 | 1,148 | 78 | 1,598 | 37 |
-| DMA read half | LAND_W = 9, as in the block | 21,811 | 959 | 60 | 1,305 | 28 |
-| DMA write half | default | 36,168 | 951 | 68 | 1,234 | 29 |
-| DMA, rest | halves as boxes | 2,852 | 513 | 80 | 1,016 | 39 |
-| control | default | 15,636 | 830 | 43 | 1,196 | 22 |
-| core, rest | LANES = 2, units as boxes | 1,794 | 1,172 | 52 | 1,343 | 28 |
+| DMA read half | LAND_W = 9, as in the block | 21,842 | 823 | 61 | 1,195 | 25 |
+| DMA write half | default | 36,433 | 964 | 67 | 1,251 | 30 |
+| DMA, rest | halves as boxes | 2,887 | 436 | 79 | 978 | 39 |
+| control | default | 15,759 | 821 | 39 | 1,192 | 20 |
+| core, rest | LANES = 2, units as boxes | 1,789 | 1,168 | 56 | 1,339 | 31 |
 | host registers | CORES = 1, LANES = 2, Mask words | 5,757 | 1,271 | 85 | 1,390 | 35 |
-| sequencer | MASKED = 1 | 11,654 | 669 | 58 | 1,380 | 23 |
+| sequencer | MASKED = 1 | 11,562 | 671 | 58 | 1,379 | 24 |
 | compute pipeline | LANES = 2, SHARES = 2, LANE_STAGES = 11, LANE_LEAD = 4 | 23,078 | 1,433 | 52 | 1,758 | 24 |
 | target port, 15 register-file macros | RX_DEPTH = 272 | 13,541 | 518 | 53 | 1,319 | 25 |
 | twiddle store | LANES = 2, multipliers as boxes | 33,824 | 1,100 | 80 | 1,590 | 36 |
-| Montgomery multiplier | default | 11,588 | 1,236 | 79 | 1,643 | 34 |
+| Montgomery multiplier | default | 11,588 | 1,236 | 79 | 1,643 | 35 |
 
 The synthesized netlist of LANES = 2 (350,073 cells) passes `msk_smoke` in
 the simulator and, started from unknown state, leaves reset with every valid,
