@@ -562,14 +562,17 @@ control unit and the DMA (the DMA's request readies into the control unit,
 and the ring engine's control-port command), so no block of ``make pnr``
 times them whole. We laid out the control unit and the DMA together once, as
 ``apy_rns_top`` with the other units and the host registers as boxes
-(``make pnr-block PNR_BLOCK=apy_rns_ctrl_dma``). The block is 43,370 cells,
+(``make pnr-block PNR_BLOCK=apy_rns_ctrl_dma``). The block is 43,419 cells,
 past the limit, and is not part of ``make pnr``. It routes every net with no
-router violation and meets setup and hold at both corners. Its worst setup slack at
-WC is 536.2 ps, on a path within the control unit's job stage
-(``stage_addr_q``), so every path from one unit into the other, or out and
-back, meets the clock with at least that. Its proof ended without an answer
-at the reset synchronizer, which no block of ``make pnr`` holds, so the block
-counts for timing only.
+router violation and meets setup and hold at both corners (56,523 routed
+cells, setup 608.6 and 1355.8 ps, hold 73.6 and 31.9 ps at WC and BC). Its
+worst setup path at WC runs from a boxed unit's output into the control
+unit's ring engine (``lookup_low_q``), so every path from one unit into the
+other, or out and back, meets the clock with at least that. Its proof ended
+without an answer at the reset synchronizer: the checker finds no partner in
+the reference for a copy of the synchronizer's last stage (exit 2). No block
+of ``make pnr`` holds the synchronizer, so the block counts for timing
+only.
 
 Gate level
 ~~~~~~~~~~

@@ -858,12 +858,16 @@ module tb_msk_top;
     // the whole start state random and every check from the first edge. The
     // release is forked so that the sequence goes on in this time step, as the
     // entropy model takes its limits on this edge of rst_n.
+    // A gate-level run has no synchronizer instance to reach, and it starts
+    // from unknown state rather than a random one.
+`ifndef APY_GATE_MSK_LANES
     if ($test$plusargs("tb_random_start")) begin
       force u_dut.u_rst_sync.rst_n_sync = '1;
       fork
         #1 release u_dut.u_rst_sync.rst_n_sync;
       join_none
     end
+`endif
 
     verbose = $test$plusargs("tb_verbose");
     keep_going = $test$plusargs("tb_keep_going");

@@ -366,11 +366,13 @@ ready, irq and AXI handshake output known (`make gate`).
   estimate of the whole in `make synth-rns` run between the control unit and
   the DMA (the DMA's request readies into the control unit, about 57 ps, and
   the ring engine's control-port command, about 2 ps). Laid out together
-  once outside `make pnr`, with the other units as boxes (43,370 cells,
+  once outside `make pnr`, with the other units as boxes (43,419 cells,
   `make pnr-block PNR_BLOCK=apy_rns_ctrl_dma`), the two units meet the clock
-  with 536 ps to spare at WC, on a path within the control unit, so neither
-  path fails in layout. The proof of that block ended without an answer at
-  the reset synchronizer, which no block of `make pnr` holds.
+  with 609 ps to spare at WC, on a path from a boxed unit into the control
+  unit, so neither path fails in layout. The proof of that block ended
+  without an answer at the reset synchronizer, whose copies of the last
+  stage find no partner in the reference, and no block of `make pnr` holds
+  the synchronizer.
 - Layout of the whole pipeline or of its top level has not been run, and no
   DRC or LVS deck beyond the router's own check.
 - The RNS DMA's constant-time miter takes table words as public, because a
