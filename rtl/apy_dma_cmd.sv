@@ -313,7 +313,6 @@ module apy_dma_cmd
         fault_line_valid_q[e] <= 1'b0;
         fault_count_q[e]      <= '0;
         fault_line_q[e]       <= '0;
-        acks_q[e]             <= '0;
         info_q[e]             <= '0;
       end else if (alloc) begin
         live_q[e]             <= 1'b1;
@@ -324,7 +323,6 @@ module apy_dma_cmd
         stopped_q[e]          <= 1'b0;
         fault_line_valid_q[e] <= 1'b0;
         fault_count_q[e]      <= '0;
-        acks_q[e]             <= '0;
         info_q[e].core        <= accept_core;
         info_q[e].job_id      <= accept_cmd.job_id;
         info_q[e].tag         <= accept_cmd.tag;
@@ -340,9 +338,6 @@ module apy_dma_cmd
         if (error_seen[e]) error_q[e] <= 1'b1;
         if (entry_stop[e]) stopped_q[e] <= 1'b1;
 
-        if (ack_up && !ack_down) acks_q[e] <= acks_q[e] + 1'b1;
-        else if (ack_down && !ack_up) acks_q[e] <= acks_q[e] - 1'b1;
-
         // Saturating count and the lowest faulting line, because bursts and banks answer
         // out of order
         if (fault_seen) begin
@@ -352,6 +347,18 @@ module apy_dma_cmd
             fault_line_q[e]       <= wr_cmd_key.line;
           end
         end
+      end
+    end
+
+    // Key acks in flight. An entry is freed only with none left, so a new
+    // command finds the count at zero and the allocation need not clear it,
+    // which keeps the acceptance off this counter.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acks_q[e] <= '0;
+      end else begin
+        if (ack_up && !ack_down) acks_q[e] <= acks_q[e] + 1'b1;
+        else if (ack_down && !ack_up) acks_q[e] <= acks_q[e] - 1'b1;
       end
     end
   end
