@@ -120,26 +120,31 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,438,404 cells (485,718 registers) besides the RAM
-macros. Every unit meets the clock, and the estimate of the whole with layout
-wires meets it with 54 ps to spare. The lane takes nine cycles in every mode,
-seven of them in the Montgomery multiplier, and the twiddle store answers a
-lookup in ten.
+(`make synth`) gives 2,442,356 cells (486,103 registers) besides the RAM
+macros. Every unit but the DMA meets the clock; the DMA misses it by 15 ps
+(known issues), and the target fails on it. Every reset pin is timed for
+recovery and removal from the copy of the reset synchronizer that drives it,
+with the copies' nets ideal, because each unit's layout buffers its own net
+and times it from its port. Only the synchronizer's own asynchronous input is
+a false path. The lane takes nine cycles in every mode, seven of them in the
+Montgomery multiplier, and the twiddle store answers a lookup in ten. A row
+counts every instance of its unit.
 
-| unit | cells | worst slack (ps) |
-|---|---|---|
-| lane | 485,696 | +638 |
-| compute pipeline | 21,938 | +832 |
-| sequencer | 11,764 | +406 |
-| scratchpad | 26,824 | +1,009 |
-| twiddle store | 55,905 | +882 |
-| mover | 102,528 | +454 |
-| key port | 146,016 | +625 |
-| network | 233,185 | +574 |
-| key memory | 383,747 | +267 |
-| DMA | 65,025 | +67 |
-| dispatcher | 19,172 | +387 |
-| host registers | 6,042 | +969 |
+| unit | cells | worst slack (ps) | reset registers | recovery (ps) | removal (ps) |
+|---|---|---|---|---|---|
+| lane | 486,272 | +610 | 1,632 | +2,422 | +57 |
+| compute pipeline | 235,656 | +754 | 7,400 | +2,422 | +57 |
+| sequencer | 94,008 | +161 | 2,928 | +2,422 | +57 |
+| scratchpad | 26,824 | +1,009 | 64 | +2,422 | +57 |
+| twiddle store | 632,608 | +830 | 272 | +2,422 | +57 |
+| mover | 102,528 | +454 | 704 | +2,413 | +48 |
+| key port | 146,016 | +625 | 1,272 | +2,413 | +48 |
+| core, rest | 9,165 | +1,357 | 648 | +2,422 | +57 |
+| network | 233,185 | +574 | 1,387 | +2,413 | +52 |
+| key memory | 383,747 | +267 | 33,560 | +2,420 | +48 |
+| DMA | 66,624 | -15 | 4,992 | +2,420 | +48 |
+| dispatcher | 19,188 | +335 | 903 | +2,420 | +48 |
+| host registers | 6,493 | +809 | 1,351 | +2,420 | +48 |
 
 Every block is laid out alone from the one flow configuration and SDC in
 `syn/` (`make pnr`, [doc/layout.rst](doc/layout.rst)), at or under 40,000
@@ -178,12 +183,17 @@ every valid, ready, irq and AXI handshake output known (`make gate`).
 Each line names a gap and its reason. Tests that fail stay in the suite and
 are listed in `dv/known_failures.txt`.
 
-- Two timing margins are small (`make synth`): the DMA meets the clock by
-  67 ps, on a 42-level path from the command queue's acceptance through the
-  landing-credit checks and the issue arbiter, and the estimate of the whole
-  by 54 ps. A unit's figure moves by up to about 100 ps from one netlist to
-  the next, as the key memory and the dispatcher did before their last
-  change.
+- `make synth` fails: the DMA misses 400 MHz by 15 ps in synthesis's timing
+  of the whole design, on a 35-level path from the issue stage's landing
+  state (`land_q`) through the burst choice into the write path's gather
+  address (`gather_addr_q`). Before a bus error stopped a job's later
+  commands in the DMA, the DMA met the clock by 67 ps. With that stop it
+  missed by 62 ps, on the path from the sequencer's command queue through
+  the DMA's acceptance, and taking the key ack count out of the command
+  table's allocation brought the miss down to the 15 ps left. Every DMA
+  block meets the clock in layout, by 308 ps or more at WC (table above),
+  against the port budgets. A unit's figure moves by up to about 100 ps from
+  one netlist to the next.
 - Two blocks are laid out whole past 40,000 cells (`make pnr`). The network's
   response plane has 17 inputs at any size (86,558 cells). The twiddle store
   is 44,139 cells at LANES = 1, because its two seed tables of exactly 4,096
@@ -316,22 +326,24 @@ response.
 | planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 21 killed, 4 proved equivalent (`dv/mutants/equivalent.txt`), 5 left the table: 4 do not build, and the line of M53 (a compressor of the lane) went with the compressor module | `make mutants` |
 
 Synthesis of MACS = 16 at 400 MHz at the ASAP7 slow corner (`make synth-rns`)
-gives 300,391 cells (43,542 registers) besides the register-file macros of the table store, tile
-buffer, key FIFO and output buffer. Every unit meets the clock, and the
-estimate of the whole with layout wires meets it with 341 ps to spare. A lane
+gives 300,578 cells (43,590 registers) besides the register-file macros of the
+table store, tile buffer, key FIFO and output buffer. Every unit meets the
+clock, and the estimate of the whole with layout wires meets it with 357 ps
+to spare. Every reset pin is timed for recovery and removal as in the
+engine. A lane
 takes 13 cycles from its last term to its result, and a result is in the tile
 buffer or output buffer 16 cycles after its operands are read.
 
-| unit | cells | worst slack (ps) |
-|---|---|---|
-| control (rings, jobs, sequencer) | 29,364 | +168 |
-| MAC array with its lanes | 241,949 | +533 |
-| table store | 4,900 | +534 |
-| tile buffer | 1,148 | +863 |
-| key FIFO | 575 | +1,373 |
-| output buffer | 353 | +1,785 |
-| DMA | 16,315 | +165 |
-| host registers | 6,042 | +969 |
+| unit | cells | worst slack (ps) | reset registers | recovery (ps) | removal (ps) |
+|---|---|---|---|---|---|
+| control (rings, jobs, sequencer) | 29,422 | +243 | 938 | +2,420 | +48 |
+| MAC array with its lanes | 241,994 | +487 | 417 | +2,428 | +57 |
+| table store | 4,900 | +534 | 64 | +2,428 | +57 |
+| tile buffer | 1,148 | +863 | 0 | none | none |
+| key FIFO | 575 | +1,373 | 4 | +2,428 | +57 |
+| output buffer | 353 | +1,785 | 12 | +2,428 | +57 |
+| DMA | 16,367 | +88 | 289 | +2,420 | +48 |
+| host registers | 5,790 | +1,088 | 1,350 | +2,420 | +48 |
 
 Every unit is laid out at MACS = 16 from the same configuration and SDC as
 the engine's blocks (`make pnr`, [doc/layout.rst](doc/layout.rst)). The MAC
@@ -495,10 +507,11 @@ cycles the lanes were busy.
 ### Synthesis
 
 Synthesis of LANES = 2 at 400 MHz at the ASAP7 slow corner
-(`make synth-msk`) gives 364,686 cells (70,649 registers), of which 126 are
+(`make synth-msk`) gives 364,835 cells (70,692 registers), of which 126 are
 register-file macros: 48 in each share's scratchpad and 15 in each share's
 target port, which holds sixteen read bursts. The estimate of the whole with
-layout wires meets the clock with 365 ps to spare, and every unit meets it.
+layout wires meets the clock with 416 ps to spare, and every unit meets it.
+Every reset pin is timed for recovery and removal as in the engine.
 The control unit's descriptor queue shifts toward a fixed head register, so
 every decision on the head starts at a flop. Before, a read pointer chose the
 head from a FIFO and fanned out to the completion queue: the unit missed the
@@ -507,26 +520,26 @@ input, and by 184 ps once the larger DMA lengthened the estimated wires. The lan
 masked lanes, the Trivium and reduction rows all four mask streams, and a
 "rest" row is the logic of a unit outside the units listed with it.
 
-| unit | cells | worst slack (ps) |
-|---|---|---|
-| masked lanes, rest (refresh and join stages) | 7,636 | +468 |
-| engine lanes, two in each masked lane | 60,800 | +660 |
-| cross units | 50,100 | +491 |
-| compute pipeline | 21,938 | +832 |
-| sequencer | 11,764 | +406 |
-| scratchpads | 6,706 | +1,519 |
-| twiddle store | 55,905 | +882 |
-| target ports | 26,486 | +245 |
-| core, rest | 1,730 | +1,405 |
-| control | 15,178 | +193 |
-| mask unit, rest | 1,019 | +1,304 |
-| Trivium streams | 6,236 | +946 |
-| seed buffer | 2,061 | +1,201 |
-| mask reductions | 30,916 | +625 |
-| DMA, rest | 2,864 | +302 |
-| DMA read half | 20,840 | +269 |
-| DMA write half | 36,452 | +137 |
-| host registers | 6,042 | +969 |
+| unit | cells | worst slack (ps) | reset registers | recovery (ps) | removal (ps) |
+|---|---|---|---|---|---|
+| masked lanes, rest (refresh and join stages) | 7,636 | +468 | 20 | +2,428 | +57 |
+| engine lanes, two in each masked lane | 60,800 | +660 | 204 | +2,428 | +57 |
+| cross units | 50,100 | +491 | 48 | +2,428 | +57 |
+| compute pipeline | 21,938 | +832 | 963 | +2,428 | +57 |
+| sequencer | 11,743 | +389 | 369 | +2,428 | +57 |
+| scratchpads | 6,706 | +1,519 | 16 | +2,428 | +57 |
+| twiddle store | 55,905 | +882 | 22 | +2,428 | +57 |
+| target ports | 26,486 | +245 | 204 | +2,420 | +48 |
+| core, rest | 1,735 | +1,406 | 141 | +2,428 | +57 |
+| control | 15,162 | +127 | 623 | +2,420 | +48 |
+| mask unit, rest | 1,019 | +1,304 | 4 | +2,428 | +57 |
+| Trivium streams | 6,236 | +946 | 0 | none | none |
+| seed buffer | 2,061 | +1,201 | 15 | +2,420 | +48 |
+| mask reductions | 30,916 | +625 | 12 | +2,428 | +57 |
+| DMA, rest | 2,879 | +632 | 638 | +2,428 | +57 |
+| DMA read half | 20,999 | +153 | 391 | +2,428 | +57 |
+| DMA write half | 36,465 | +487 | 699 | +2,420 | +48 |
+| host registers | 6,029 | +813 | 1,350 | +2,420 | +48 |
 
 The engine's compute pipeline and sequencer, which take parameters for this
 block, meet the clock when each is synthesized alone at the engine's
