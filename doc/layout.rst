@@ -73,7 +73,7 @@ Blocks
    * - DMA command queue
      - ``apy_dma_cmd``
      - CORES = 8
-     - 8,583
+     - 8,508
    * - DMA issue stage
      - ``apy_dma_issue``
      - CORES = 8
@@ -351,16 +351,16 @@ of the flow alone in minutes, without synthesis and the proof.
      - 2.5
      - pass, whole
    * - ``apy_dma_cmd``
-     - 8,583
-     - 11,818
-     - 560.2
-     - 78.1
-     - 1044.4
-     - 38.5
+     - 8,508
+     - 11,748
+     - 497.1
+     - 77.9
+     - 1018.8
+     - 38.4
      - 0
      - 0
      - equal
-     - 1.4
+     - 2.4
      - pass
    * - ``apy_dma_issue``
      - 22,512
@@ -477,8 +477,7 @@ paths, because the inputs' minimum delay of 20 ps is measured against the
 ideal clock while the registers see it 250 to 300 ps later. The response
 plane, with 5,831 port bits, doubles.
 
-``make gate`` passed both engine runs. The netlist is 683,511 cells, and
-the two runs took 53 s after synthesis.
+``make gate`` passed both engine runs. The netlist is 681,903 cells.
 
 Apiary-RNS
 ----------
@@ -733,7 +732,7 @@ The tile buffer has no reset pins. The MAC array grows from 7,714 cells to
 25,969 in layout, 14,397 of them hold buffers, because its 1,620 lane pins
 are inputs and outputs with the same minimum delays as any other port.
 
-``make gate`` passed both RNS runs. The netlist of MACS = 8 is 200,249
+``make gate`` passed both RNS runs. The netlist of MACS = 8 is 191,341
 cells, and ``rns_macs8`` checked 323 write beats and three
 completions over 1,626 cycles.
 
@@ -1062,28 +1061,28 @@ at both corners with its reset pins timed, and is proved equal to its RTL,
 the boxes compared at their pins. The least setup slack at WC is 467.6 ps,
 in the masked lane's refresh and join stages.
 
-``make gate`` passed both Mask runs. The netlist of LANES = 2 is 350,073
+``make gate`` passed both Mask runs. The netlist of LANES = 2 is 350,980
 cells, and ``msk_smoke`` checked 65 write beats and one completion over
-1,560 cycles, in 14 s.
+1,560 cycles.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
 A path from one unit into another is timed in two halves by the blocks
 above. The flat netlist that ``make gate-msk-synth`` builds with the
-layout's synthesis settings meets the clock by only 2 ps in synthesis's
-estimate of the whole (``make synth-msk`` puts the block at +365 ps). Its
+layout's synthesis settings meets the clock by only 4 ps in synthesis's
+estimate of the whole (``make synth-msk`` puts the block at +416 ps). Its
 latest path runs from the sequencer's command queue (``read_ptr_q``) through
 the DMA's share address into the write half's page register
 (``u_host_beat.page_q``). We laid out that path whole once, as
 ``apy_msk_top`` with the sequencer, the core's and DMA's own logic and the
 write half inside and every other unit as a box (``make pnr-block
-PNR_BLOCK=apy_msk_seq_dma``). The block is 51,543 cells, past the limit,
+PNR_BLOCK=apy_msk_seq_dma``). The block is 51,791 cells, past the limit,
 and is not part of ``make pnr``. It routes every net with no router
-violation and meets setup and hold at both corners (101,209 routed cells,
-setup 222.0 and 1109.3 ps, hold 65.3 and 29.4 ps at WC and BC). Its worst
-setup path at WC is the reset's recovery check from the reset synchronizer
-across the die, so the command path meets the clock with at least that.
+violation and meets setup and hold at both corners (101,257 routed cells,
+setup 130.4 and 1099.5 ps, hold 62.5 and 27.2 ps at WC and BC). Its worst
+setup path at WC runs from a boxed unit's output into the sequencer
+(``fault_line_q``), so the command path meets the clock with at least that.
 Its proof ended without an answer at the reset synchronizer, as the RNS
 control and DMA block's did, so the block counts for timing only.
 

@@ -164,7 +164,7 @@ blocks on the tree of this release. Slacks are in ps.
 | lane | default | 15,389 | 906 | 71 | 1,480 | 33 |
 | compute pipeline (lanes now in the core) | LANES = 1 | 12,116 | 1,454 | 56 | 1,776 | 24 |
 | twiddle store (laid out whole) | LANES = 1 | 44,139 | 1,181 | 77 | 1,640 | 34 |
-| DMA command queue | CORES = 8 | 8,583 | 560 | 78 | 1,044 | 39 |
+| DMA command queue | CORES = 8 | 8,508 | 497 | 78 | 1,019 | 38 |
 | DMA issue stage | CORES = 8 | 22,512 | 519 | 67 | 1,058 | 29 |
 | DMA read path, 8 register-file macros | CORES = 8 | 8,576 | 596 | 76 | 1,071 | 17 |
 | DMA write path, 8 register-file macros | CORES = 8 | 18,576 | 309 | 75 | 933 | 18 |
@@ -174,7 +174,7 @@ blocks on the tree of this release. Slacks are in ps.
 | key bank, 2 RAM macros | default | 23,346 | 1,005 | 74 | 1,537 | 19 |
 | dispatcher | CORES = 8 | 19,752 | 734 | 73 | 1,160 | 33 |
 
-The synthesized netlist of CORES = 1, LANES = 2 (683,511 cells) passes
+The synthesized netlist of CORES = 1, LANES = 2 (681,903 cells) passes
 `job_n64` in the simulator and, started from unknown state, leaves reset with
 every valid, ready, irq and AXI handshake output known (`make gate`).
 
@@ -367,17 +367,17 @@ in ps.
 | output buffer, 8 register-file macros | MACS = 16 | 361 | 1,287 | 82 | 1,650 | 26 |
 | host registers | CORES = 1, LANES = 1, RNS words | 5,689 | 1,269 | 83 | 1,388 | 36 |
 
-The synthesized netlist of MACS = 8 (200,249 cells) passes `rns_macs8` in
+The synthesized netlist of MACS = 8 (191,341 cells) passes `rns_macs8` in
 the simulator and, started from unknown state, leaves reset with every valid,
 ready, irq and AXI handshake output known (`make gate`).
 
 ### Known issues
 
 - Layout runs unit by unit, so a path between two units is timed in two
-  halves against the port budgets and not whole. The narrowest paths of the
-  estimate of the whole in `make synth-rns` run between the control unit and
-  the DMA (the DMA's request readies into the control unit, about 57 ps, and
-  the ring engine's control-port command, about 2 ps). Laid out together
+  halves against the port budgets and not whole. The paths between the
+  control unit and the DMA (the DMA's request readies into the control unit
+  and the ring engine's control-port command) have been among the narrowest
+  of the estimate of the whole in `make synth-rns`. Laid out together
   once outside `make pnr`, with the other units as boxes (43,419 cells,
   `make pnr-block PNR_BLOCK=apy_rns_ctrl_dma`), the two units meet the clock
   with 609 ps to spare at WC, on a path from a boxed unit into the control
@@ -582,7 +582,7 @@ boxes compared at their pins. Slacks are in ps.
 | twiddle store | LANES = 2, multipliers as boxes | 33,824 | 1,100 | 80 | 1,590 | 36 |
 | Montgomery multiplier | default | 11,588 | 1,236 | 79 | 1,643 | 35 |
 
-The synthesized netlist of LANES = 2 (350,073 cells) passes `msk_smoke` in
+The synthesized netlist of LANES = 2 (350,980 cells) passes `msk_smoke` in
 the simulator and, started from unknown state, leaves reset with every valid,
 ready, irq and AXI handshake output known (`make gate-msk-test`,
 `make gate-msk-reset`, both in `make gate`).
@@ -601,13 +601,14 @@ ready, irq and AXI handshake output known (`make gate-msk-test`,
   few read entries bound the rate. No target is set for it.
 - The block is laid out and proved unit by unit only. A path from one unit
   into another is timed in two halves against the port budgets. The flat
-  netlist of `make gate-msk-synth` meets the clock by 2 ps in synthesis's
+  netlist of `make gate-msk-synth` meets the clock by 4 ps in synthesis's
   estimate, on the command path from the sequencer into the DMA write half.
   That path was laid out whole once (`make pnr-block
-  PNR_BLOCK=apy_msk_seq_dma`, 51,543 cells, setup at least +222 ps at WC),
-  but the proof of that block ended without an answer at the reset
-  synchronizer. Other paths between units are not laid out whole. The
-  gate-level run covers one test at LANES = 2.
+  PNR_BLOCK=apy_msk_seq_dma`, 51,791 cells, setup at least +130 ps at WC, on
+  a path from a boxed unit into the sequencer), but the proof of that block
+  ended without an answer at the reset synchronizer, whose copies of the
+  last stage find no partner in the reference. Other paths between units
+  are not laid out whole. The gate-level run covers one test at LANES = 2.
 - Share separation is proved for the masked lane (`msk/share`), and share
   order and clearing for the DMA's shared path (`msk/dma_share`) with
   commands of the sequencer's two smallest sizes (N = 64 and 128), data
