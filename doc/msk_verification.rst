@@ -524,7 +524,7 @@ Status
 
 The model checks pass (26 of 26) and the vectors of every test build.
 
-In ``make msk-top`` all 45 top-level runs (39 tests at LANES = 2 and
+In ``make msk-top`` all 50 top-level runs (44 tests at LANES = 2 and
 4, six of them again at LANES = 1) pass in the simulator and in Verilator,
 with the checkers of every Mask unit and of the engine units it reuses
 (sequencer, compute pipeline, scratchpads, twiddle store, target ports,
@@ -582,7 +582,7 @@ counts (``make msk-perf``). In ``make msk-ct-compare`` the traces of
 manager-port handshakes, 100 entropy words, 4 interrupt edges and 4
 completions. Both tests also pass in the simulator and in Verilator with equal
 traces (``make msk-top MSK_TESTS=msk_ct_a,msk_ct_b``), and they are among
-the 45 runs above. ``msk_fig_store`` writes 1,024 beats in 1,286
+the 50 runs above. ``msk_fig_store`` writes 1,024 beats in 1,286
 cycles from the first AW to the last B, 0.796 beats a cycle, in bursts of
 up to 16 beats (``make msk-perf``, no target). Before the DMA took 16-beat
 write bursts it wrote 0.333 beats a cycle in bursts of four. Coverage of the block's RTL and

@@ -498,7 +498,7 @@ cycles the lanes were busy.
 | masked HSTORE, N = 4,096, write beats a cycle from first AW to last B, host memory answering at once | none | 0.796 (1,024 beats in 1,286 cycles) | `make test` (`msk_fig_store`) |
 | cycle count of one program with different secrets and different entropy | identical | identical | `make test` (`msk_timing`) |
 | two runs of one four-job script with reseeds, different shares and different entropy words: every manager-port and entropy handshake, register answer apart from read data, interrupt edge and completion, cycle by cycle | identical | identical over 11,140 trace lines (3,315 manager-port handshakes, 100 entropy words, 4 completions); each of three planted data-dependent stalls makes it fail | `make msk-ct-compare` |
-| top-level tests against the model, LANES = 2 and 4, six of them at LANES = 1 | pass, the same trace in both simulators | 45 of 45 pass in the simulator and in Verilator, traces equal | `make test` (`make msk-top`) |
+| top-level tests against the model, LANES = 2 and 4, six of them at LANES = 1 | pass, the same trace in both simulators | 50 of 50 pass in the simulator and in Verilator, traces equal | `make test` (`make msk-top`) |
 | model checks: eSTREAM Trivium vectors, exact mask reduction, share sums against the engine's model for every operation and random programs, output distribution (chi-square at q = 17), masks left to timing | pass | 26 of 26 | `make test` (`make msk-model`) |
 | unit testbenches: Trivium, mask reduction, mask unit (LANES = 2 and 4), seed buffer, cross unit, masked lane in every mode, and a smoke test of the whole block | pass in both simulators | 7 of 7 | `make test` (`make msk-unit`) |
 | proofs: mask reduction against floor(x * q / 2^16) at 8 bits; the masked lane's mode registers; both output shares of every mode at 12 bits against the specification; that the shares sum to the unmasked result; share separation of the masked lane in both directions; share order and clearing of the DMA's shared path; constant time of the block composed from miters of its units, the target ports at the block's landing depth of 272 | pass; a bounded proof states its depth | 36 of 36: the reduction by a run of depth 4 from a free state, which covers every cycle of its three-stage pipeline; the others for all time (see known issues for the widths, stand-ins and the DMA proof's command sizes) | `make formal` |
