@@ -462,8 +462,9 @@ slot, which is the likeliest reason why make reported slots not given back
 at the end of the earlier runs on six and eight processors. The runner now
 keeps such a slot.
 
-The tree as it lands was run twice from a clean clone with an empty HOME,
-side by side on the eight-processor machine on disjoint processors: one on
+The tree of the previous release was run twice from a clean clone with an
+empty HOME, side by side on the eight-processor machine on disjoint
+processors: one on
 six processors (``taskset -c 0-5``, where ``nproc`` gives six) and one
 confined to two (``taskset -c 6,7``). Nothing else ran beside them.
 
@@ -619,7 +620,6 @@ seconds), 9,526 processor seconds in the steps, within the 100 minutes set
 for two processors. ``top`` and ``formal`` held the two slots for the first
 47 minutes, and the other steps followed as they ended. Make reported no
 slot left out, and coverage and the proofs came out as on six processors.
-The commits after these runs change documents only.
 
 .. list-table::
    :header-rows: 1
@@ -759,6 +759,156 @@ The commits after these runs change documents only.
      - 33
      - 33
      - 1.0
+
+The tree as it lands now was run once from a clean clone with an empty
+HOME on six processors (``taskset -c 0-5``), and nothing else ran beside
+it. Every step passed in 1,352 s (22 minutes 32
+seconds), 7,654 processor seconds in the steps. Coverage over the three
+blocks was 99.0% of lines (4,406 of 4,449), 98.7% of branches (2,053 of
+2,081), 73 of 73 cover points and 13 of 13 other cover properties.
+``make formal`` passed its 86 tasks, ``make mutants`` ran its 90 rows with
+no survivor that is not waived, proved equivalent or a known failure (M81),
+and all 100 Mask top-level runs passed. The run confined to two processors was not repeated
+for this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall (s)
+     - Processor (s)
+     - Processors
+   * - ``top``
+     - pass
+     - 1,318
+     - 3,832
+     - 2.9
+   * - ``formal``
+     - pass
+     - 1,265
+     - 1,855
+     - 1.5
+   * - ``unit``
+     - pass
+     - 532
+     - 627
+     - 1.2
+   * - ``rns-top``
+     - pass
+     - 288
+     - 349
+     - 1.2
+   * - ``top-random``
+     - pass
+     - 67
+     - 67
+     - 1.0
+   * - ``rns-top-random``
+     - pass
+     - 3
+     - 3
+     - 1.0
+   * - ``ct-compare``
+     - pass
+     - 10
+     - 9
+     - 0.9
+   * - ``rns-ct-compare``
+     - pass
+     - 1
+     - 1
+     - 1.0
+   * - ``model-test``
+     - pass
+     - 17
+     - 15
+     - 0.9
+   * - ``perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``rns-perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``msk-model``
+     - pass
+     - 7
+     - 7
+     - 1.0
+   * - ``msk-top``
+     - pass
+     - 535
+     - 457
+     - 0.9
+   * - ``msk-top-random``
+     - pass
+     - 11
+     - 8
+     - 0.7
+   * - ``msk-perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``msk-ct-compare``
+     - pass
+     - 5
+     - 4
+     - 0.8
+   * - ``mutants``
+     - pass
+     - 214
+     - 215
+     - 1.0
+   * - ``elab``
+     - pass
+     - 2
+     - 2
+     - 1.0
+   * - ``coverage``
+     - pass
+     - 2
+     - 2
+     - 1.0
+   * - ``lint-8-4``
+     - pass
+     - 33
+     - 33
+     - 1.0
+   * - ``lint-1-2``
+     - pass
+     - 6
+     - 6
+     - 1.0
+   * - ``lint-2-2``
+     - pass
+     - 9
+     - 9
+     - 1.0
+   * - ``lint-4-8``
+     - pass
+     - 32
+     - 30
+     - 0.9
+   * - ``lint-16-4``
+     - pass
+     - 82
+     - 77
+     - 0.9
+   * - ``lint-rns``
+     - pass
+     - 21
+     - 19
+     - 0.9
+   * - ``lint-msk``
+     - pass
+     - 30
+     - 27
+     - 0.9
 
 Top-level tests
 ---------------

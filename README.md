@@ -114,7 +114,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,085 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
-| lines and branches of the RTL of the three blocks covered (Verilator runs of every unit test and of every top-level build of up to eight cores), test-plan cover points of the engine, Apiary-RNS and Apiary-Mask | at least 90% each, every cover point | 99.0% of lines (4,290 of 4,333), 98.6% of branches (2,001 of 2,029), 73 of 73 cover points, and 13 of 13 other cover properties of the checkers | `make coverage` |
+| lines and branches of the RTL of the three blocks covered (Verilator runs of every unit test and of every top-level build of up to eight cores), test-plan cover points of the engine, Apiary-RNS and Apiary-Mask | at least 90% each, every cover point | 99.0% of lines (4,406 of 4,449), 98.7% of branches (2,053 of 2,081), 73 of 73 cover points, and 13 of 13 other cover properties of the checkers | `make coverage` |
 | proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 21 of 21 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter composed from the compute-pipeline, twiddle-store, mover, landing-FIFO and key-bank miters by signal correspondence, the multiplier's pipeline by induction over its stages, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
@@ -213,10 +213,12 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- CI's length was measured on this machine only, from clean clones of the
-  tree as it lands: 28 minutes 23 seconds on six processors and
-  82 minutes 8 seconds confined to two, every step passing in both (verification plan, *Continuous
-  integration*). One earlier run on the CI machine failed six top-level runs
+- CI's length was measured on this machine only, from a clean clone of the
+  tree as it lands with an empty HOME: 22 minutes 32 seconds on six
+  processors, every step passing. The run confined to two processors
+  (82 minutes 8 seconds) is of the previous release's tree and was not
+  repeated (verification plan, *Continuous integration*). One earlier run
+  on the CI machine failed six top-level runs
   that its output did not name, and no run here reproduced them; CI's
   output now ends with the failing lines of every failed step.
 - The core's constant-time proof assumes at the core what the compute
@@ -320,7 +322,7 @@ response.
 | KSIP and LINCOMB read-channel occupancy at a read latency of 200 cycles | reported beside | 61.1% and 60.4%; sixteen bursts of eight beats cover at most 128 of the 200 cycles | `make test` (`rns_fig_ksip_lat200`, `rns_fig_lincomb_lat200`) |
 | RREADY held low, BCONV N = 4,096, S = 4 | at most 4S cycles a unit | 1,024 cycles over 64 units, exactly 4S a unit | `make test` (`rns_fig_bconv`) |
 | constant-time pair, one job of each operation with other data and key words, manager-port handshakes and completion cycles | identical | identical (2,245 trace lines, 4 completions) | `make test` (`make rns-ct-compare`, `rns_ct_a`, `rns_ct_b`) |
-| lines and branches of the RNS RTL covered by the Verilator runs | at least 90% each | counted with the other blocks' in `make coverage` (99.0% and 98.6% over the three blocks); every RNS file at or above 88.6% of lines and 82.4% of branches (the lane, whose lowest figures they are) | `make coverage` |
+| lines and branches of the RNS RTL covered by the Verilator runs | at least 90% each | counted with the other blocks' in `make coverage` (99.0% and 98.7% over the three blocks); every RNS file at or above 88.6% of lines and 82.4% of branches (the lane, whose lowest figures they are) | `make coverage` |
 | RNS test-plan cover points (each operation at each MACS, every error, aborts with bursts in flight, RREADY held, waits for a slot and a fence, full stores, an end marker beside a write response) | every one hit | 27 of 27 | `make coverage` |
 | proofs: read landing of the DMA, constant time, the lane's reducer at 12 bits | pass; a bounded proof states its depth | 29 of 29 tasks pass with no bound: the read landing by k-induction at three and four bursts in flight, constant time composed at the top (checked by a task of its own) from two-copy miters of the control unit, table store, tile buffer, key FIFO, output buffer, DMA and MAC array (at MACS = 8, 16 and 32 with its lanes and stores) by signal correspondence, the lane's stages from any state and its reducer for every accumulated V up to the 32-term bound | `make formal` |
 | planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 21 killed, 4 proved equivalent (`dv/mutants/equivalent.txt`), 5 left the table: 4 do not build, and the line of M53 (a compressor of the lane) went with the compressor module | `make mutants` |
