@@ -45,6 +45,14 @@ def run(cmd, log, timeout):
             return 124
 
 
+def first_error(log):
+    """The first line of a failed build's log that names its cause."""
+    pattern = re.compile(r"error|Killed|No space left|time-out", re.IGNORECASE)
+    text = pathlib.Path(log).read_text(errors="replace") if pathlib.Path(log).is_file() else ""
+    lines = [line.strip() for line in text.splitlines() if pattern.search(line)]
+    return lines[0][:160] if lines else "no error line in its log"
+
+
 def verdict(name, code, log):
     text = pathlib.Path(log).read_text(errors="replace")
     passed = code == 0 and re.search(rf"TEST {re.escape(name)} PASS", text) is not None
@@ -312,8 +320,9 @@ def main():
             slots.give(*tokens)
         seconds = time.monotonic() - start
         if code != 0:
+            cause = first_error(log)
             for name, _ in configs[key]:
-                report(name, "verilator", False, log, " (build failed)")
+                report(name, "verilator", False, log, f" (build failed: {cause})")
             return []
         with lock:
             print(f"BUILD verilator {build_label(key)} done in {seconds:.0f} s with {len(tokens)} jobs",

@@ -18,7 +18,7 @@ formal_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
 # a log without the PASS line counts as a failure.
 formal_ct_check = start=$$(date +%s); \
   if { $(4); } > $(5) 2>&1 && grep -q "$(3) PASS" $(5); then result=PASS; \
-  else result=FAIL; failed=$$((failed + 1)); tail -5 $(5); fi; \
+  else result=FAIL; failed=$$((failed + 1)); grep -i -m 5 -E 'error|killed|no space left' $(5); tail -5 $(5); fi; \
   printf '%-10s %-10s %s (%s s)\n' $(1) $(2) $$result $$(($$(date +%s) - start))
 
 .PHONY: formal
