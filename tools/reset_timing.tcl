@@ -54,12 +54,7 @@ foreach unit $unit_order {
 puts $table [format "%-10s %8d" synchronizer $reset_synchronizer]
 close $table
 
-set removal_pins {}
-foreach unit $unit_order {
-  if {$reset_pin($unit) ne ""} {
-    lappend removal_pins $reset_pin($unit)
-  }
-}
+set removal_pins [reset_worst_pins]
 if {[llength $removal_pins] > 0} {
   report_checks -path_delay min -to $removal_pins -group_path_count [llength $removal_pins] \
     > $out/removal.txt

@@ -230,12 +230,7 @@ foreach unit $unit_order {
 close $table
 
 # Worst recovery path of each unit, and the reset registers left untimed
-set reset_pins {}
-foreach unit $unit_order {
-  if {$reset_pin($unit) ne ""} {
-    lappend reset_pins $reset_pin($unit)
-  }
-}
+set reset_pins [reset_worst_pins]
 if {[llength $reset_pins] > 0} {
   report_checks -to $reset_pins -path_count [llength $reset_pins] > $option(out)/recovery.txt
 }

@@ -124,3 +124,15 @@ proc reset_registers {slack_property} {
     }
   }
 }
+
+# Worst reset pin of every unit that has one, as reset_registers left them
+proc reset_worst_pins {} {
+  global unit_order reset_pin
+  set pins {}
+  foreach unit $unit_order {
+    if {$reset_pin($unit) ne ""} {
+      lappend pins $reset_pin($unit)
+    }
+  }
+  return $pins
+}
