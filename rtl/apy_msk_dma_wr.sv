@@ -419,10 +419,11 @@ module apy_msk_dma_wr
       && (issue_head.w.ctl || ((unclaimed_q >= W_COUNT_W'(issue_head.w.len))
       && !issue_cut && !error_hold));
 
-  // A cancelled burst leaves once W has taken every earlier answer, so its own
-  // answers are next in the FIFO and are popped unsent. Its command's notice,
-  // if it carries one, is owed until the job's issued bursts are answered.
-  assign cancel_fire = issue_valid && !issue_head.w.ctl && issue_cut && !w_order_valid
+  // A cancelled burst leaves once W has sent every earlier beat, so its own
+  // answers are next in the FIFO and are popped unsent, and W holds no beat
+  // across them. Its command's notice, if it carries one, is owed until the
+  // job's issued bursts are answered.
+  assign cancel_fire = issue_valid && !issue_head.w.ctl && issue_cut && !w_order_valid && !w_valid_q
       && (discard_left_q == '0) && (unclaimed_q >= W_COUNT_W'(issue_head.w.len))
       && !(owed_valid_q && issue_head.b.last && issue_head.b.notice);
   assign discard_pop = (discard_left_q != '0) && answer_valid;
