@@ -298,9 +298,9 @@ number like dropped ones:
   burst has asked for all its beats, and sends the notice it owes as a
   dropped command does.
 - An asked burst of such a command that has not issued its AW is cancelled at
-  the head of the issue queue. It waits until W has taken every earlier
-  answer, so its own answers are next in the answer FIFO and are popped
-  unsent. If it carried its command's notice, that notice is held and sent
+  the head of the issue queue. It waits until W has sent every earlier beat,
+  so its own answers are next in the answer FIFO and are popped unsent while
+  W stays empty. If it carried its command's notice, that notice is held and sent
   once the job's issued bursts are all answered.
 
 Commands ahead of the failing one go on, and the failing transfer still
