@@ -1,5 +1,6 @@
 // Manager-port rules of the Mask block: IDs, queue reads and writes in flight, share order on the
-// bus, the cycle counts of completion records, and stored shares that timing decides
+// bus, quiet ranges after an error response, the cycle counts of completion records, and stored
+// shares that timing decides
 
 // verilator lint_off UNUSEDSIGNAL
 module tb_msk_port (
@@ -15,6 +16,7 @@ module tb_msk_port (
     input logic         m_axi_wlast,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
+    input logic [  1:0] m_axi_bresp,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  3:0] m_axi_arid,
@@ -22,6 +24,7 @@ module tb_msk_port (
     input logic [  7:0] m_axi_arlen,
     input logic         m_axi_arvalid,
     input logic         m_axi_arready,
+    input logic [  1:0] m_axi_rresp,
     input logic         m_axi_rlast,
     input logic         m_axi_rvalid,
     input logic         m_axi_rready
@@ -54,6 +57,20 @@ module tb_msk_port (
     int unsigned written;
   } pair_t;
 
+  // Host range of a job's later instruction, which no burst may touch once
+  // a burst of the failing transfer has been answered in error. An address
+  // offered before that cycle must stay until taken, so it may still go.
+  typedef struct {
+    logic [63:0]     failing_low;
+    logic [63:0]     failing_high;
+    logic [63:0]     low;
+    logic [63:0]     high;
+    int unsigned     line;
+    bit              armed;
+    bit              answered;
+    longint unsigned armed_at;
+  } quiet_t;
+
   typedef struct {
     logic [255:0] data;
     logic [31:0]  strobe;
@@ -80,6 +97,7 @@ module tb_msk_port (
   int unsigned sums_total;
   int unsigned sums_checked;
 
+  quiet_t quiet[$];
   pair_t pairs[$];
   early_beat_t early[$];
   burst_t reads[$];
@@ -87,6 +105,12 @@ module tb_msk_port (
   int unsigned write_beats_ahead;
   int unsigned queue_reads;
   int unsigned queue_writes;
+
+  // Cycle in which the address now offered on each channel was first offered
+  bit ar_waiting;
+  bit aw_waiting;
+  longint unsigned ar_offered_at;
+  longint unsigned aw_offered_at;
 
   // A write burst whose first beat has gone must send the rest without a
   // gap, except after an abort
@@ -157,7 +181,48 @@ module tb_msk_port (
                         beats: int'(bytes / BEAT_BYTES), default: 0});
     end
     $fclose(file);
-    return load_sums(folder);
+    return load_quiet(folder) && load_sums(folder);
+  endfunction
+
+  function automatic bit load_quiet(input string folder);
+    int file;
+    int number;
+    string line;
+    string words[$];
+    logic [255:0] value[4];
+    bit ok;
+
+    file = $fopen({folder, "/quiet.txt"}, "r");
+    if (file == 0) begin
+      fail({"cannot open ", folder, "/quiet.txt"});
+      return 1'b0;
+    end
+    number = 0;
+    while (read_line(
+        file, line
+    )) begin
+      number++;
+      split_words(line, words);
+      if (words.size() == 0) begin
+        continue;
+      end
+      ok = words.size() == 4;
+      for (int i = 0; i < 4 && ok; i++) begin
+        ok = parse_hex(words[i], value[i]) && value[i][255:64] == 0;
+      end
+      if (!ok || value[0] > value[1] || value[2] > value[3]) begin
+        fail($sformatf("quiet.txt line %0d not understood: %s", number, line));
+        $fclose(file);
+        return 1'b0;
+      end
+      quiet.push_back('{failing_low: value[0][63:0], failing_high: value[1][63:0],
+                        low: value[2][63:0], high: value[3][63:0], line: number, default: 0});
+    end
+    $fclose(file);
+    if (quiet.size() != 0) begin
+      note($sformatf("quiet.txt: %0d ranges kept quiet after an error response", quiet.size()));
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit load_sums(input string folder);
@@ -227,6 +292,11 @@ module tb_msk_port (
     queue_reads = 0;
     queue_writes = 0;
     w_burst_open = 1'b0;
+    ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+    foreach (quiet[i]) begin
+      quiet[i].armed = 1'b0;
+    end
     aborts_seen = aborts_written;
     last_read_valid = 1'b0;
     last_write_valid = 1'b0;
@@ -462,6 +532,42 @@ module tb_msk_port (
     end
   endfunction
 
+  // Quiet ranges
+  function automatic bit meets(input logic [63:0] address, input int unsigned beats,
+                               input logic [63:0] low, input logic [63:0] high);
+    return address <= high && address + 64'(beats * BEAT_BYTES - 1) >= low;
+  endfunction
+
+  function automatic void check_quiet(input string channel, input logic [63:0] address,
+                                      input int unsigned beats, input longint unsigned offered_at);
+    foreach (quiet[i]) begin
+      if (quiet[i].armed && offered_at > quiet[i].armed_at &&
+          meets(address, beats, quiet[i].low, quiet[i].high)) begin
+        fail($sformatf(
+             "%s at 0x%016x offered %0d cycles after the error response of the transfer at 0x%016x (quiet.txt line %0d)",
+             channel, address, offered_at - quiet[i].armed_at, quiet[i].failing_low,
+             quiet[i].line));
+      end
+    end
+  endfunction
+
+  function automatic void arm_quiet(input burst_t burst);
+    int unsigned count;
+    count = 0;
+    foreach (quiet[i]) begin
+      if (!quiet[i].armed &&
+          meets(burst.address, burst.beats, quiet[i].failing_low, quiet[i].failing_high)) begin
+        quiet[i].armed = 1'b1;
+        quiet[i].answered = 1'b1;
+        quiet[i].armed_at = cycle_count;
+        count++;
+      end
+    end
+    if (count != 0) begin
+      note($sformatf("error response at 0x%016x: %0d ranges kept quiet", burst.address, count));
+    end
+  endfunction
+
   // Every group marked has met at least two jobs, and every listed beat has come
   function automatic void finish();
     int unsigned groups[int unsigned];
@@ -474,6 +580,12 @@ module tb_msk_port (
     end
     if (sums_total != 0) begin
       note($sformatf("%0d of %0d beats checked by range and share sum", sums_checked, sums_total));
+    end
+    foreach (quiet[i]) begin
+      if (!quiet[i].answered) begin
+        fail($sformatf("quiet.txt line %0d: the transfer at 0x%016x never had an error response",
+                       quiet[i].line, quiet[i].failing_low));
+      end
     end
     foreach (mark_group[tag]) begin
       groups[mark_group[tag]] = 1;
@@ -512,6 +624,8 @@ module tb_msk_port (
       if (m_axi_wvalid && m_axi_wready) w_burst_open = !m_axi_wlast;
 
       if (m_axi_arvalid && m_axi_arready) begin
+        check_quiet("AR", m_axi_araddr, int'(m_axi_arlen) + 1,
+                    ar_waiting ? ar_offered_at : cycle_count);
         reads.push_back('{address: m_axi_araddr, beats: int'(m_axi_arlen) + 1, seen: 0,
                           queue: in_queue(m_axi_araddr, 1'b0)});
         if (reads[$].queue) begin
@@ -529,6 +643,8 @@ module tb_msk_port (
       end
 
       if (m_axi_awvalid && m_axi_awready) begin
+        check_quiet("AW", m_axi_awaddr, int'(m_axi_awlen) + 1,
+                    aw_waiting ? aw_offered_at : cycle_count);
         writes.push_back('{address: m_axi_awaddr, beats: int'(m_axi_awlen) + 1, seen: 0,
                            queue: in_queue(m_axi_awaddr, 1'b1)});
         if (writes[$].queue) begin
@@ -539,7 +655,19 @@ module tb_msk_port (
         end
       end
 
+      if (m_axi_arvalid && !m_axi_arready && !ar_waiting) begin
+        ar_offered_at = cycle_count;
+      end
+      ar_waiting = m_axi_arvalid && !m_axi_arready;
+      if (m_axi_awvalid && !m_axi_awready && !aw_waiting) begin
+        aw_offered_at = cycle_count;
+      end
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
+
       if (m_axi_rvalid && m_axi_rready && reads.size() != 0) begin
+        if (m_axi_rresp[1]) begin
+          arm_quiet(reads[0]);
+        end
         take_data_beat(reads[0].address + 64'(BEAT_BYTES * reads[0].seen), 1'b0);
         reads[0].seen++;
         if (reads[0].seen == reads[0].beats) begin
@@ -559,6 +687,9 @@ module tb_msk_port (
       end
 
       if (m_axi_bvalid && m_axi_bready && writes.size() != 0) begin
+        if (m_axi_bresp[1]) begin
+          arm_quiet(writes[0]);
+        end
         if (writes[0].queue) begin
           queue_writes--;
         end

@@ -297,6 +297,7 @@ module tb_msk_top;
       .m_axi_wlast  (m_axi_wlast),
       .m_axi_wvalid (m_axi_wvalid),
       .m_axi_wready (m_axi_wready),
+      .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
       .m_axi_arid   (m_axi_arid),
@@ -304,6 +305,7 @@ module tb_msk_top;
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
+      .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready)
