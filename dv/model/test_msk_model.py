@@ -738,16 +738,33 @@ def test_bus_errors():
     s.wait(0)
     record = s.block.completions[-1][1]
     assert (record.status, record.index) == (STATUS_BUS_ERROR, 0)
-    # A store that may issue behind the failing one still races it
+    # A store that may issue behind the failing one writes optional beats,
+    # and its ranges stay quiet once the error has come back
     s = keying_scenario(4)
     job = refresh_job(s, program=[HLOAD(0, 0), HSTORE(0, 1), HSTORE(0, 2), RAW(0x00)])
     s.error_range(job.buffers[1] + 64, job.buffers[1] + 95, 2)
+    s.submit(0, [job])
+    s.wait(0)
+    record = s.block.completions[-1][1]
+    assert (record.status, record.index) == (STATUS_BUS_ERROR, 1)
+    optional = {address for address, _, _ in s.memory.optional_writes}
+    share1 = job.buffers[2] + job.descriptor.share_offset
+    assert {job.buffers[2], share1, share1 + 224} <= optional
+    assert not optional & {address for address, _, _ in s.memory.writes}
+    failing = (job.buffers[1], job.buffers[1] + 255)
+    assert {(*failing, job.buffers[2], job.buffers[2] + 255),
+            (*failing, share1, share1 + 255)} == set(s.block.quiet)
+    # A second load that may issue beside a failing one is refused
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), HLOAD(1, 1), HSTORE(1, 2)])
+    s.error_range(job.buffers[0], job.buffers[0] + 31, 2)
+    s.error_range(job.buffers[1], job.buffers[1] + 31, 2)
     try:
         s.submit(0, [job])
     except AmbiguousTest:
         pass
     else:
-        raise AssertionError("a store behind a failing transfer was accepted")
+        raise AssertionError("two failing loads side by side were accepted")
     # Seeds, with a load first: the job may or may not have issued, so later
     # masks are refused
     s = keying_scenario(4)

@@ -389,7 +389,19 @@ class MaskedCore:
                             len(program))
             else:
                 stop = 4 * bad_beat
-            self._quiet(program, stop, d)
+            if bad_beat is not None:
+                failing = [(d.prog_addr + BEAT_BYTES * bad_beat,
+                            d.prog_addr + BEAT_BYTES * bad_beat + BEAT_BYTES - 1)]
+            else:
+                failing = [(d.seed_addr, d.seed_addr + SEED_BYTES - 1)]
+            zeta = None
+            if not seed_error:
+                seeds = bytes_to_words(self.hostmem.read(d.seed_addr, SEED_BYTES))
+                zeta = arith.zeta_from_seeds(seeds[:64], seeds[64:], q, d.layers)
+            empty = [[np.zeros(n, dtype=np.uint64), np.zeros(n, dtype=np.uint64)]
+                     for _ in range(3)]
+            self._may_issue(program, 0, stop, d, empty, [False] * 3, zeta, None, outcome)
+            self._quiet_ranges(program, d, failing, outcome)
             outcome.status = STATUS_BUS_ERROR
             outcome.issue_unknown = stop > 0
             where = "program" if bad_beat is not None else "seed"
@@ -471,7 +483,13 @@ class MaskedCore:
                 outcome.status = STATUS_BUS_ERROR
                 outcome.index = k
                 outcome.executed.append((k, str(instruction), "bus error"))
-                self._quiet(program[k + 1:], None, d, program[k], written)
+                self._may_issue(program, k + 1, len(program), d, slots, written, zeta,
+                                program[k], outcome)
+                failing = [(address, address + 4 * n - 1) for address in
+                           (share_address(d, instruction, share)
+                            for share in range(instruction.shares))
+                           if self.hostmem.error_at(address, 4 * n)]
+                self._quiet_ranges(program[k + 1:], d, failing, outcome)
                 break
             for slot in instruction.slots_written():
                 written[slot] = True
@@ -521,31 +539,100 @@ class MaskedCore:
                 return True
         return False
 
-    def _quiet(self, program, stop, d, failing=None, written=None):
-        """Instructions that may issue before an error returns must not show.
+    def _may_issue(self, program, first, stop, d, slots, written, zeta, failing, outcome):
+        """Instructions first to stop that may issue before an error returns.
 
-        With failing, those after it up to the first one that waits for it;
-        without, the first stop instructions. A load that fails in share 0
-        reports the error before its share 1 is requested, and the DMA drops
-        every later transfer of the job, so a store behind it writes nothing.
+        With failing, those after it up to the first one that waits for it.
+        Their bursts offered before the error response go out, so a store
+        among them may write any of its beats, and those are optional. Loads
+        and arithmetic run on copies of the slots only to give such a store
+        its data. An illegal instruction ends the list, because the job
+        reports the bus error over it.
         """
-        written = list(written or [False] * 3)
-        dropped = failing is not None and failing.opcode == OP_HLOAD \
-            and bool(self.hostmem.error_at(share_address(d, failing, 0), 4 << d.log2n))
-        for instruction in program[:stop] if failing is None else program:
+        n = 1 << d.log2n
+        slots = [list(pair) for pair in slots]
+        written = list(written)
+        known = [True] * 3
+        masks = failing is not None and not self.unit.free and not self.unit.unknown
+        saved = self.hostmem.optional
+        for index in range(first, min(stop, len(program))):
+            instruction = program[index]
             if failing is not None and hazard(failing, instruction):
-                return
-            if failing is not None and illegal_reason(instruction, d, written):
-                # Refused or never reached, the job reports the bus error
-                return
-            if dropped and instruction.opcode == OP_HSTORE:
-                continue
-            if instruction.opcode == OP_HSTORE or illegal_reason(instruction, d, written):
-                raise AmbiguousTest(f"a bus error races instruction {instruction}")
-            if failing is None and instruction.opcode == OP_HLOAD:
+                break
+            if illegal_reason(instruction, d, written):
+                break
+            outcome.executed.append((index, str(instruction), "may issue before the error returns"))
+            op = instruction.opcode
+            target = instruction.d
+            sources = sorted(instruction.slots_read())
+            if op in HOST_OPS and instruction.shares == 2:
+                self.pairs.add((share_address(d, instruction, 0), share_address(d, instruction, 1),
+                                4 * n))
+            if op == OP_HLOAD:
+                value = [np.zeros(n, dtype=np.uint64), np.zeros(n, dtype=np.uint64)]
                 for share in range(instruction.shares):
-                    if self.hostmem.error_at(share_address(d, instruction, share),
-                                             4 << d.log2n):
-                        raise AmbiguousTest("a fetch error races a load error")
+                    address = share_address(d, instruction, share)
+                    if self.hostmem.error_at(address, 4 * n):
+                        raise AmbiguousTest("a second bus error races the first")
+                    value[share] = bytes_to_words(self.hostmem.read(address, 4 * n))
+                slots[target] = value
+                known[target] = not self._load_is_free(d, instruction, n)
+            elif op == OP_HSTORE:
+                if not known[instruction.a] or self.unit.free:
+                    raise AmbiguousTest(f"{instruction} may issue before a bus error returns, "
+                                        "with data left to timing")
+                self.hostmem.optional = True
+                try:
+                    for share in range(instruction.shares):
+                        self.hostmem.write(share_address(d, instruction, share),
+                                           words_to_bytes(slots[instruction.a][share]))
+                finally:
+                    self.hostmem.optional = saved
+            elif not all(known[slot] for slot in sources) or \
+                    (op in MASK_OPS and not masks) or (op in (OP_NTT, OP_INTT) and zeta is None):
+                known[target] = False
+            else:
+                slots[target] = self._compute(instruction, slots, zeta, d, n)
             for slot in instruction.slots_written():
                 written[slot] = True
+
+    def _compute(self, instruction, slots, zeta, d, n):
+        op = instruction.opcode
+        q = d.q
+        if op in (OP_NTT, OP_INTT):
+            value = slots[instruction.d]
+            if op == OP_NTT:
+                return [arith.ntt(share, zeta, q, d.layers) for share in value]
+            return [arith.intt(share, zeta, q, d.layers, d.scale) for share in value]
+        if op in (OP_PADD, OP_PSUB):
+            combine = arith.padd if op == OP_PADD else arith.psub
+            a, b = slots[instruction.a], slots[instruction.b]
+            return [combine(a[0], b[0], q), combine(a[1], b[1], q)]
+        if op == OP_PMUL:
+            r, r_prime = self.unit.pointwise(n, q, True)
+            return list(pmul_masked(slots[instruction.a], slots[instruction.b], r, r_prime, q))
+        if op == OP_REFRESH:
+            r, _ = self.unit.pointwise(n, q, False)
+            return list(refresh_masked(slots[instruction.a], r, q))
+        return list(unmask(slots[instruction.a], q))
+
+    @staticmethod
+    def _quiet_ranges(program, d, failing, outcome):
+        """Host ranges of the instructions given, kept quiet once a failing range answers in error.
+
+        A range that meets the failing transfer's own cannot be told apart
+        on the bus and is left out.
+        """
+        n = 1 << d.log2n
+        for instruction in program:
+            if instruction.opcode not in HOST_OPS or instruction.buffer == 3 or \
+                    instruction.shares not in (1, 2):
+                continue
+            for share in range(instruction.shares):
+                low = share_address(d, instruction, share)
+                high = low + 4 * n - 1
+                if high > ADDRESS_MASK or any(low <= fail_high and high >= fail_low
+                                              for fail_low, fail_high in failing):
+                    continue
+                for fail_low, fail_high in failing:
+                    outcome.quiet.append((fail_low, fail_high, low, high))
