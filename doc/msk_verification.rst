@@ -58,12 +58,25 @@ Some outcomes depend on timing, and unless a test leaves its masks to timing
 * Jobs of two rings queued at the same time, unless neither takes masks and
   ``RESEED_INTERVAL`` is 1. Their start order depends on timing, and it
   decides which masks each job takes and when the keys drop.
-* An ``HSTORE`` after a failing transfer that does not wait for it, because it
-  may or may not have issued.
 * A job that may or may not be fetched before a ring stops, except when a
   reset follows.
 * A job whose program or seeds an earlier job of the same run may still
   write, because those are read ahead.
+* A second failing transfer among the instructions that may issue before a
+  bus error returns.
+
+After a failing transfer, the instructions up to the first one that waits for
+it (by slot, buffer or mask order) may have issued before the error response,
+and so may every instruction ahead of a failing program beat, or ahead of the
+first transform when the seeds fail. The model runs them on copies of the
+slots. A store among them may write any of its beats, so they go into
+``optional_writes.txt``, and later reads of those beats are refused. No burst
+of a later instruction may be offered after the error response, whether it
+issued before or not, and for a program or seed error no burst of any
+instruction. The model lists each such host range in ``quiet.txt`` with the
+range of the failing transfer (the failing share, program beat or seed table).
+A range that meets the failing transfer's own is left out, because the bus
+cannot tell the two apart.
 
 Masks left to timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -100,7 +113,8 @@ runs the source dry. An entropy limit is refused in such a period.
 With ``free_masks()`` the model accepts jobs of several rings side by side at
 any interval, masks taken after a seed or program error whose start is open,
 and masked jobs that may or may not be fetched before their ring stops. It
-still refuses the ``HSTORE`` after a failing transfer, a program or seeds
+still refuses a store of a marked slot that may issue before a bus error
+returns, a program or seeds
 that an earlier job may still write or that hold marked stores, and a public
 load (shares = 1) of a marked share, whose value alone the specification
 leaves open.
@@ -205,7 +219,10 @@ end on the same cycle and write the same trace in both.
        0), no R or W beat of share 1 right after the beat of share 0 of the
        same coefficients, no cycle with ``WVALID`` low between the first and
        the last beat of a write burst (checked until the first abort of a
-       reset period), and each completion's cycle count (``PERF`` lines
+       reset period), no AR or AW to a range of ``quiet.txt`` first offered
+       in a cycle after an error response to its failing range (an address
+       offered in that cycle or before may still be taken), every listed
+       failing range answered in error, and each completion's cycle count (``PERF`` lines
        and groups of jobs that must take equal counts), and every beat of
        ``sums.txt``: each word of a share in [0, q), with share 1 the two
        words summing to the listed value mod q, and every listed beat written
@@ -218,7 +235,8 @@ end on the same cycle and write the same trace in both.
 Each test's folder holds, besides the engine's files, ``entropy.txt`` (the
 words of each reset period, how many its finished jobs used, and any limit
 from its start), ``shares.txt`` (the share 0 and share 1 regions of every
-transfer with shares = 2), ``sums.txt`` (the stored beats whose masks are
+transfer with shares = 2), ``quiet.txt`` (a failing range and a range kept
+quiet once it has been answered in error, a pair a line), ``sums.txt`` (the stored beats whose masks are
 left to timing, each with its modulus and, for two shares, the share sums of
 its words) and ``figures.txt`` (the jobs of each figure,
 and for a store-rate figure its address range and write beats). A cycle watchdog ends a test at
@@ -304,8 +322,33 @@ writes their vectors from the same case with one lane's mask streams.
    * - ``msk_bus_error_queued``
      - 2
      - ``HSTORE`` already issued behind an ``HLOAD`` whose first share-0
-       beat comes back SLVERR after 120 cycles writes nothing, and the job
-       ends ``BUS_ERROR`` with the load's index
+       beat comes back SLVERR after 120 cycles offers no burst after the
+       error response, and the job ends ``BUS_ERROR`` with the load's index
+   * - ``msk_bus_error_stop_share1``
+     - 2
+     - N = 1,024, an ``HLOAD`` failing in share 1 (burst 0, 3 or 7, answered
+       20 to 160 cycles after its AR) with a later ``HLOAD`` or ``HSTORE``
+       taken beside it, and instructions waiting for the load behind. No AR
+       or AW of a later instruction is offered after the error response, the
+       job ends ``BUS_ERROR`` with the load's index, and a job after it is
+       exact
+   * - ``msk_bus_error_stop_store``
+     - 2
+     - the same for an ``HSTORE`` failing in burst 0, 6 or 7 (answered 30 to
+       320 cycles after its last beat) with a later load beside it or a
+       later store waiting for a load
+   * - ``msk_bus_error_stop_walk``
+     - 2
+     - N = 2,048, an ``HLOAD`` of one or two shares failing in share 0 (burst
+       0, 4, 12 or 15, answered 8 to 100 cycles after its AR) with a second
+       load whose reads issue as the first load's bursts are answered
+   * - ``msk_bus_error_stop_program``
+     - 2
+     - a program whose second beat opens a 4 KiB page and is answered in
+       error 20 to 600 cycles after its AR, while the two loads and the store
+       of the first beat run. No burst of the job's instructions is offered
+       after the error response, the job ends ``BUS_ERROR`` with index 0, and
+       jobs after it are exact
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
