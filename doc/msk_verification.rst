@@ -78,6 +78,9 @@ range of the failing transfer (the failing share, program beat or seed table).
 A range that meets the failing transfer's own is left out, because the bus
 cannot tell the two apart.
 
+A job whose start is open may drop the keys when it ends, so the entropy list
+of its reset period holds one spare keying for each such job.
+
 Masks left to timing
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -44,6 +44,9 @@ class MaskedBlock(Block):
         self.epochs = []
         # Words of each reset period that jobs not cut by reset have used
         self.confirmed = []
+        # Jobs of each reset period that may or may not have started, each of
+        # which may take a keying more than the model's run
+        self.open_starts = []
         self.unit = MaskUnit(lanes, self._entropy_word)
         super().__init__(cores=1, lanes=lanes)
         self.core = MaskedCore(self.hostmem, self.unit)
@@ -67,6 +70,7 @@ class MaskedBlock(Block):
         self.unit.reset()
         self.epochs.append([])
         self.confirmed.append(0)
+        self.open_starts.append(0)
 
     # Registers
 
@@ -147,7 +151,8 @@ class MaskedBlock(Block):
     def spare_keyings(self, epoch):
         """Keyings beyond the model's order that another order of the jobs may use."""
         window = self.windows.get(epoch)
-        return 0 if window is None else window["fetched"] + 1
+        open_starts = self.open_starts[epoch]
+        return open_starts if window is None else window["fetched"] + 1 + open_starts
 
     def _completion(self, tag, status, **fields):
         record = Completion(tag, status, **fields)
@@ -171,6 +176,7 @@ class MaskedBlock(Block):
             self.confirmed[-1] = len(self.epochs[-1])
         if outcome.issue_unknown:
             self.unit.unknown = True
+            self.open_starts[-1] += 1
         if not outcome.issued or fate == "reset":
             return
         ended_ok = outcome.status == STATUS_OK and fate != "abort"
