@@ -318,25 +318,36 @@ is sent after the last write response.
 
 Because a notice waits for its whole transfer, the command table also
 reports every SLVERR or DECERR response of a core command to its core at once
-(``dma_core_bus_error``), from a register loaded in the cycle the command
-table records the error. That is one cycle after a B response and two after
-an R beat. Commands of an aborted job report nothing, and control bursts
-report in their own responses.
+(``dma_core_bus_error``), from a register loaded in the cycle of the B or R
+handshake in error, so the report comes one cycle after it. Commands of an
+aborted job report nothing, and control bursts report in their own
+responses.
 
 A command of the job that is already past the core's queue when the error
 comes back is stopped in the DMA. Each table entry records the live entries
 of its own job at its allocation, so the table knows which commands came
-after the failing one. A cycle after the error is recorded, every later entry
-is stopped, which reuses the abort's paths: its splitter is emptied and its
-slots are marked aborted, so queued bursts leave the AR and AW queues without
-an address and read beats are discarded. Unlike an aborted entry, a stopped
-entry still sends its notice, without the error, and the failing command's
-own bursts all go out. A command taken from the core up to that cycle is
-dropped before its first burst, because a command needs three cycles from
-acceptance to its first burst. The stop does not reach a burst already moved
-to the address register, so a later command that was splitting when the
-error came back can still offer the burst that left its queue in the
-response cycle, and after a read error also the one of the cycle after.
+after the failing one. In the cycle after the error response every later
+entry is stopped, which reuses the abort's paths: its splitter is emptied and
+its slots are marked aborted, so queued bursts leave the AR and AW queues
+without an address and read beats are discarded. Unlike an aborted entry, a
+stopped entry still sends its notice, without the error, and the failing
+command's own bursts all go out. A command taken from the core up to that
+cycle is dropped before its first burst, because a command needs three cycles
+from acceptance to its first burst.
+
+The response cycle itself needs one more step. The address register of AR or
+AW loads the head of its queue in that cycle and raises VALID in the next, so
+a burst of a later command could still reach the bus after the error. The
+command table therefore also marks, straight from the B and R channels, the
+entries that the error will stop (``cmd_entry_stopping``), and both queues
+hold back a head burst of such an entry. In the next cycle the stop has marked
+its slot and the burst leaves the queue without an address. A burst whose
+VALID was already raised stays on the bus until its handshake, as AXI
+requires, and a write burst of it finishes with ``WSTRB`` zero. For example,
+with an ``HLOAD`` failing on its first R beat in cycle 100 while the next
+``HSTORE`` of the job has a burst at the head of the AW queue, that burst is
+held in cycle 100 and dropped in cycle 101, and no AW of the ``HSTORE`` is
+offered from cycle 101 on.
 
 The dispatcher's control port takes one command at a time into a splitter of
 its own. A descriptor is 64-byte aligned and a completion record 32-byte

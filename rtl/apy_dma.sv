@@ -80,6 +80,7 @@ module apy_dma #(
   logic                                     cmd_issue_entry_free;
   logic               [          CORES-1:0] cmd_issue_notice_wait;
   logic               [    CMD_ENTRIES-1:0] cmd_issue_entry_stop;
+  logic               [    CMD_ENTRIES-1:0] cmd_entry_stopping;
   logic               [        2*CORES-1:0] issue_cmd_idle;
   logic                                     issue_cmd_burst_valid;
   logic               [        ENTRY_W-1:0] issue_cmd_burst_entry;
@@ -150,6 +151,7 @@ module apy_dma #(
       .cmd_issue_entry_free    (cmd_issue_entry_free),
       .cmd_issue_notice_wait   (cmd_issue_notice_wait),
       .cmd_issue_entry_stop    (cmd_issue_entry_stop),
+      .cmd_entry_stopping      (cmd_entry_stopping),
       .issue_cmd_idle          (issue_cmd_idle),
       .issue_cmd_burst_valid   (issue_cmd_burst_valid),
       .issue_cmd_burst_entry   (issue_cmd_burst_entry),
@@ -239,6 +241,7 @@ module apy_dma #(
       .rd_issue_free        (rd_issue_free),
       .rd_issue_refund      (rd_issue_refund),
       .rd_issue_ctl_room    (rd_issue_ctl_room),
+      .cmd_entry_stopping   (cmd_entry_stopping),
       .rd_cmd_error_valid   (rd_cmd_error_valid),
       .rd_cmd_error_entry   (rd_cmd_error_entry),
       .rd_cmd_key_sent_valid(rd_cmd_key_sent_valid),
@@ -287,6 +290,7 @@ module apy_dma #(
       .issue_slot_aborting(issue_slot_aborting),
       .issue_land_avail   (issue_land_avail),
       .wr_issue_free      (wr_issue_free),
+      .cmd_entry_stopping (cmd_entry_stopping),
       .wr_cmd_error_valid (wr_cmd_error_valid),
       .wr_cmd_error_entry (wr_cmd_error_entry),
       .wr_cmd_key         (wr_cmd_key),

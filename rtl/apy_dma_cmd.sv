@@ -35,6 +35,7 @@ module apy_dma_cmd
     output logic                                  cmd_issue_entry_free,
     output logic       [          CORES-1:0]      cmd_issue_notice_wait,
     output logic       [    CMD_ENTRIES-1:0]      cmd_issue_entry_stop,
+    output logic       [    CMD_ENTRIES-1:0]      cmd_entry_stopping,
     input  logic       [        2*CORES-1:0]      issue_cmd_idle,
     input  logic                                  issue_cmd_burst_valid,
     input  logic       [        ENTRY_W-1:0]      issue_cmd_burst_entry,
@@ -88,6 +89,7 @@ module apy_dma_cmd
   logic        [CMD_ENTRIES-1:0][CMD_ENTRIES-1:0] older_q;
   logic        [CMD_ENTRIES-1:0]                  stopped_q;
   logic        [CMD_ENTRIES-1:0]                  entry_stop;
+  logic        [CMD_ENTRIES-1:0]                  entry_stopping;
   logic        [CMD_ENTRIES-1:0]                  fault_line_valid_q;
   logic        [CMD_ENTRIES-1:0][    FAULT_W-1:0] fault_count_q;
   logic        [CMD_ENTRIES-1:0][           11:0] fault_line_q;
@@ -419,20 +421,21 @@ module apy_dma_cmd
 
     // A command behind one that met a bus error is stopped for good. Its
     // splitter and its bursts not yet on the bus are dropped as under an
-    // abort, and its notice goes out without the error. The stop acts one
-    // cycle after error_seen, which is the B handshake or the cycle after the
-    // R beat. A command taken from the core's queue up to then reaches its
-    // splitter a cycle later and offers its first burst two cycles after
-    // that, so it is always dropped whole, and the sequencer empties the
-    // commands it sends after that. A burst of a command that was already
-    // splitting and left the AR or AW queue in the response cycle, or for a
-    // read in the cycle after, still goes out, because stopping it would take
-    // the response straight to the address registers.
+    // abort, and its notice goes out without the error. The stop acts in the
+    // cycle after the B or R handshake in error. A command taken from the
+    // core's queue up to then reaches its splitter a cycle later and offers
+    // its first burst two cycles after that, so it is always dropped whole,
+    // and the sequencer empties the commands it sends after that. In the
+    // response cycle itself the AR and AW queues hold back the head burst of
+    // a command about to be stopped (entry_stopping), so none of its bursts
+    // reaches an address register after the response.
     assign entry_stop[e] = stopped_q[e] ||
         (live_q[e] && !fresh && ((older_q[e] & error_q) != '0));
+    assign entry_stopping[e] = live_q[e] && !fresh && ((older_q[e] & error_seen) != '0);
   end
 
   assign cmd_issue_entry_stop = entry_stop;
+  assign cmd_entry_stopping   = entry_stopping;
 
   // Live entries per core and job
   always_comb begin

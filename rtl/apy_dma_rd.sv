@@ -44,6 +44,7 @@ module apy_dma_rd
     output logic       [BURST_SLOTS-1:0] rd_issue_free,
     output logic       [      CORES-1:0] rd_issue_refund,
     output logic                         rd_issue_ctl_room,
+    input  logic       [CMD_ENTRIES-1:0] cmd_entry_stopping,
     // command outcomes
     output logic                         rd_cmd_error_valid,
     output logic       [    ENTRY_W-1:0] rd_cmd_error_entry,
@@ -70,6 +71,7 @@ module apy_dma_rd
   logic                                                   ar_pop;
   logic                                                   ar_send_pop;
   logic                                                   ar_skip;
+  logic                                                   ar_hold;
   logic                                                   ar_head_valid;
   // FIFO status that only the bound checker reads, and a count not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,10 +172,16 @@ module apy_dma_rd
   assign ar_skip = ar_head_valid && issue_slot_aborting[ar_head];
   assign ar_pop  = ar_send_pop || ar_skip;
 
+  // A burst of a command that an error response of this cycle stops is held
+  // back, because its AR would be offered after the response. It leaves the
+  // queue as a skip in the next cycle, once the stop has marked its slot.
+  assign ar_hold = cmd_entry_stopping[issue_slot_info[ar_head].entry] &&
+      !issue_slot_info[ar_head].ctl;
+
   apy_dma_axi_addr u_ar (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (ar_head_valid && !issue_slot_aborting[ar_head]),
+      .head_valid    (ar_head_valid && !issue_slot_aborting[ar_head] && !ar_hold),
       .head_slot     (ar_head),
       .head_host_beat(issue_slot_info[ar_head].host_beat),
       .head_len      (issue_slot_info[ar_head].len),
@@ -211,8 +219,11 @@ module apy_dma_rd
 
   assign m_axi_rready = rready;
   assign buffer_write_row = {r_id_s1, arrived_q[r_id_s1][BURST_BEAT_W-1:0]};
-  assign rd_cmd_error_valid = r_valid_s1 && r_error_s1 && !issue_slot_info[r_id_s1].ctl;
-  assign rd_cmd_error_entry = issue_slot_info[r_id_s1].entry;
+  // Errors are reported from the R channel itself, so that a stop reaches the
+  // address queues in the cycle after the beat
+  assign rd_cmd_error_valid = m_axi_rvalid && rready && m_axi_rresp[1] &&
+      !issue_slot_info[m_axi_rid].ctl;
+  assign rd_cmd_error_entry = issue_slot_info[m_axi_rid].entry;
 
   // Beats ready to leave each slot. The count of beats waiting is kept in a
   // register of its own, to keep a subtraction off the drain arbiter.

@@ -48,6 +48,7 @@ module apy_dma_wr
     input  logic       [BURST_SLOTS-1:0] issue_slot_aborting,
     input  logic       [      CORES-1:0] issue_land_avail,
     output logic       [BURST_SLOTS-1:0] wr_issue_free,
+    input  logic       [CMD_ENTRIES-1:0] cmd_entry_stopping,
     // command outcomes
     output logic                         wr_cmd_error_valid,
     output logic       [    ENTRY_W-1:0] wr_cmd_error_entry,
@@ -132,6 +133,7 @@ module apy_dma_wr
   logic                                                          aw_pop;
   logic                                                          aw_send_pop;
   logic                                                          aw_skip;
+  logic                                                          aw_hold;
   logic                                                          w_skip;
   logic                                                          w_order_valid;
   logic       [                     SLOT_W-1:0]                  w_order_head;
@@ -346,10 +348,14 @@ module apy_dma_wr
   assign aw_skip = aw_head_valid && issue_slot_aborting[aw_head];
   assign aw_pop  = aw_send_pop || aw_skip;
 
+  // Held back in the cycle of an error response that stops its command, as on AR
+  assign aw_hold = cmd_entry_stopping[issue_slot_info[aw_head].entry] &&
+      !issue_slot_info[aw_head].ctl;
+
   apy_dma_axi_addr u_aw (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (aw_head_valid && !issue_slot_aborting[aw_head]),
+      .head_valid    (aw_head_valid && !issue_slot_aborting[aw_head] && !aw_hold),
       .head_slot     (aw_head),
       .head_host_beat(issue_slot_info[aw_head].host_beat),
       .head_len      (issue_slot_info[aw_head].len),

@@ -60,6 +60,7 @@ module apy_dma_sva
     input logic  [      CORES-1:0][LAND_W-1:0] land_count,
     input logic  [      CORES-1:0][       1:0] abort_pending,
     input logic  [BURST_SLOTS-1:0]             slot_aborted,
+    input logic  [CMD_ENTRIES-1:0]             entry_stop,
     input logic  [BURST_SLOTS-1:0]             slot_live,
     input slot_info_t [BURST_SLOTS-1:0]        slot_info,
     input logic  [     SLOT_W-1:0]             w_head_slot,
@@ -344,6 +345,18 @@ module apy_dma_sva
       m_axi_awvalid && !aw_wait_q |-> !slot_aborted[m_axi_awid])
   else $error("AW of ID %0d issued after its abort", m_axi_awid);
 
+  // Nor does a burst of a command stopped behind a bus error, from the cycle
+  // after the error response on
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !ar_wait_q && !slot_info[m_axi_arid].ctl |->
+      !entry_stop[slot_info[m_axi_arid].entry])
+  else $error("AR of ID %0d offered after a bus error stopped its command", m_axi_arid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !aw_wait_q && !slot_info[m_axi_awid].ctl |->
+      !entry_stop[slot_info[m_axi_awid].entry])
+  else $error("AW of ID %0d offered after a bus error stopped its command", m_axi_awid);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && !w_wait_q && slot_aborted[w_head_slot] |-> (m_axi_wstrb == '0))
   else $error("write beat of aborted ID %0d has strobes", w_head_slot);
@@ -402,6 +415,7 @@ bind apy_dma apy_dma_sva #(
     .land_count        (u_issue.land_q),
     .abort_pending     (u_cmd.abort_pending_q),
     .slot_aborted      (u_issue.slot_aborted_q),
+    .entry_stop        (u_cmd.entry_stop),
     .slot_live         (u_issue.slot_live_q),
     .slot_info         (u_issue.slot_info_q),
     .w_head_slot       (u_wr.w_head.slot),
