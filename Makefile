@@ -20,7 +20,7 @@ ELAB_BUILDS ?= 8:4 1:2
 RNS_LINT_BUILDS ?= 16 8 32
 RNS_ELAB_BUILDS ?= 16 8
 
-UNIT_TESTS  := lane agen keybank fifo_ram
+UNIT_TESTS  := lane agen keybank fifo_ram dma
 RNS_UNIT_TESTS := lane table mac dma ctrl
 
 # Verilator runs the top-level tests of builds up to this many cores. The
