@@ -298,6 +298,8 @@ offered length, are formed before the choice, so the grant only selects among
 finished values. For the same reason a read slot's destination address and
 beat counters are set from the slot record in the cycle after allocation,
 which is safe because no beat of the burst can arrive or leave that early.
+A write slot's gather address is loaded in that cycle too, and a gather
+request sent in it takes its address from the slot record.
 The flag that tells the notice and gather choices whether a core has a landing
 credit left is kept in a register, formed from the next count.
 

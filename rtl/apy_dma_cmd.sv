@@ -174,7 +174,14 @@ module apy_dma_cmd
   assign accept_blocked = ((accept_grant[CORES-1:0] | accept_grant[REQUESTERS-1:CORES]) &
       core_dma_abort_valid) != '0;
   assign accept_fire = (accept_request != '0) && !accept_blocked;
-  assign accept_cmd = request_cmd[accept_index];
+  // The command is picked with the one-hot grant, which keeps the encoded index
+  // and its wide select trees off the path into the splitter load
+  always_comb begin
+    accept_cmd = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      accept_cmd = accept_cmd | (request_cmd[r] & {$bits(dma_cmd_t){accept_grant[r]}});
+    end
+  end
   assign accept_core = (accept_index >= REQ_W'(CORES)) ? CORE_W'(accept_index - REQ_W'(CORES)) :
       CORE_W'(accept_index);
 
@@ -254,7 +261,7 @@ module apy_dma_cmd
     cmd_out_notice_flit.data       = notice_data;
   end
 
-  assign cmd_out_notice_valid = (notice_request != '0) && !abort_hit[notice_index];
+  assign cmd_out_notice_valid = (notice_request != '0) && ((notice_grant & abort_hit) == '0);
 
   // Cores that may send a notice in the next cycle, so that issue keeps a
   // landing credit spare for it. Every entry with done_q set was finished the

@@ -129,6 +129,7 @@ module apy_dma_issue
   logic       [         SLOT_W-1:0]                   slot_free_index;
   logic       [          CORES-1:0][      LAND_W-1:0] land_q;
   logic       [          CORES-1:0]                   prog_busy_q;
+  logic       [          CORES-1:0]                   prog_free_q;
   logic       [          CORES-1:0]                   land_spare;
   logic       [          CORES-1:0]                   store_next;
   logic       [          CORES-1:0]                   store_spare_q;
@@ -146,12 +147,12 @@ module apy_dma_issue
     else load_valid_q <= cmd_issue_load_valid;
   end
 
+  // Taken in every cycle and used only under load_valid_q, so the acceptance
+  // reaches these flops as data and not through an enable tree
   always_ff @(posedge clk) begin
-    if (cmd_issue_load_valid) begin
-      load_requester_q <= cmd_issue_load_requester;
-      load_cmd_q       <= cmd_issue_load_cmd;
-      load_entry_q     <= cmd_issue_load_entry;
-    end
+    load_requester_q <= cmd_issue_load_requester;
+    load_cmd_q       <= cmd_issue_load_cmd;
+    load_entry_q     <= cmd_issue_load_entry;
   end
 
   for (genvar r = 0; r < CORE_REQUESTERS; r++) begin : g_core_load
@@ -276,7 +277,7 @@ module apy_dma_issue
 
     assign lands = op_lands(op_q[r]);
     assign land_ok = !lands || land_enough[{land_spare[CORE], take_q[CORE]}];
-    assign prog_ok = (op_q[r] != DMA_PROG) || !prog_busy_q[CORE];
+    assign prog_ok = (op_q[r] != DMA_PROG) || !prog_busy_q[CORE] || prog_free_q[CORE];
     assign can_issue[r] = split_ready[r] && land_ok && prog_ok;
   end
 
@@ -398,9 +399,16 @@ module apy_dma_issue
 
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_slot
     logic alloc;
+    logic record;
     logic abort_hit;
 
     assign alloc = issue_fire && (slot_free_index == SLOT_W'(s));
+
+    // The lowest free slot takes the offered record in every cycle, whether
+    // or not a burst issues, so the grant reaches its flops as data and not
+    // through the enable tree of some 100 bits. A free slot's record is read
+    // by nobody until the slot is live.
+    assign record = slot_free_any && (slot_free_index == SLOT_W'(s));
     always_comb begin
       abort_hit = 1'b0;
       for (int c = 0; c < CORES; c++) begin
@@ -415,8 +423,10 @@ module apy_dma_issue
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_store_core_q[s] <= '0;
-      end else if (alloc) begin
+        slot_info_q[s]       <= '0;
+      end else if (record) begin
         slot_store_core_q[s] <= store_issue;
+        slot_info_q[s]       <= issue_info;
       end
     end
 
@@ -424,11 +434,9 @@ module apy_dma_issue
       if (!rst_n) begin
         slot_live_q[s]    <= 1'b0;
         slot_aborted_q[s] <= 1'b0;
-        slot_info_q[s]    <= '0;
       end else if (alloc) begin
         slot_live_q[s]    <= 1'b1;
         slot_aborted_q[s] <= 1'b0;
-        slot_info_q[s]    <= issue_info;
       end else begin
         if (slot_free[s]) slot_live_q[s] <= 1'b0;
         if (slot_abort_hit[s]) slot_aborted_q[s] <= 1'b1;
@@ -485,7 +493,9 @@ module apy_dma_issue
     assign land_next = reserve ? land_reserved : land_kept;
 
     // Program beats must reach the sequencer in order, so one program burst
-    // per core is in flight at a time.
+    // per core is in flight at a time. The free of its slot is registered and
+    // lets the next burst go in the cycle after, as a clear flag would, which
+    // keeps the output's grant off this flag.
     assign prog_issue = reserve && (offer_info[c].op == DMA_PROG);
     always_comb begin
       prog_free = 1'b0;
@@ -513,13 +523,15 @@ module apy_dma_issue
         land_avail_q[c] <= 1'b1;
         refund_q[c]     <= 1'b0;
         prog_busy_q[c]  <= 1'b0;
+        prog_free_q[c]  <= 1'b0;
       end else begin
         land_q[c]       <= LAND_W'(land_next);
         take_q[c]       <= out_issue_land_take[c];
         land_avail_q[c] <= land_avail_next;
         refund_q[c]     <= rd_issue_refund[c];
+        prog_free_q[c]  <= prog_free;
         if (prog_issue) prog_busy_q[c] <= 1'b1;
-        else if (prog_free) prog_busy_q[c] <= 1'b0;
+        else if (prog_free_q[c]) prog_busy_q[c] <= 1'b0;
       end
     end
 

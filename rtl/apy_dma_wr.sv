@@ -82,7 +82,10 @@ module apy_dma_wr
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [                     SLOT_W-1:0]                  gather_index;
   logic                                                          gather_key;
+  logic       [                BURST_SLOTS-1:0]                  key_slot;
   logic       [                BURST_SLOTS-1:0][    LOCAL_W-1:0] gather_addr_q;
+  logic       [                BURST_SLOTS-1:0][    LOCAL_W-1:0] gather_addr;
+  logic       [                BURST_SLOTS-1:0]                  alloc_q;
   logic       [                  MAX_CORES-1:0]                  land_avail_wide;
   logic       [                BURST_SLOTS-1:0][BURST_LEN_W-1:0] requested_q;
   logic       [                BURST_SLOTS-1:0][BURST_LEN_W-1:0] gathered_q;
@@ -158,14 +161,12 @@ module apy_dma_wr
   assign land_avail_wide = MAX_CORES'(issue_land_avail);
 
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_ready
-    logic key;
-
-    assign key = (issue_slot_info[s].op == DMA_KEYSTORE);
+    assign key_slot[s] = (issue_slot_info[s].op == DMA_KEYSTORE);
     assign write_slot[s] = issue_slot_live[s] && issue_slot_info[s].write &&
         !issue_slot_info[s].ctl;
     assign gather_ready[s] = write_slot[s] && !issue_slot_aborted[s] &&
         (requested_q[s] < issue_slot_info[s].len) &&
-        (key || land_avail_wide[issue_slot_info[s].core]);
+        (key_slot[s] || land_avail_wide[issue_slot_info[s].core]);
   end
 
   apy_rr_arb #(
@@ -190,13 +191,13 @@ module apy_dma_wr
     wr_out_hdr.tag    = gather_index;
     wr_out_hdr.last   = 1'b1;
     if (gather_key) begin
-      wr_out_hdr.dst   = bank_node(gather_addr_q[gather_index][3:0]);
+      wr_out_hdr.dst   = bank_node(gather_addr[gather_index][3:0]);
       wr_out_hdr.ftype = FLIT_KEY_RD;
-      wr_out_hdr.addr  = gather_addr_q[gather_index];
+      wr_out_hdr.addr  = gather_addr[gather_index];
     end else begin
       wr_out_hdr.dst   = core_node(issue_slot_info[gather_index].core);
       wr_out_hdr.ftype = FLIT_SPAD_RD;
-      wr_out_hdr.addr  = gather_addr_q[gather_index];
+      wr_out_hdr.addr  = gather_addr[gather_index];
     end
   end
 
@@ -278,10 +279,19 @@ module apy_dma_wr
     assign fill = fill_valid_s1 && (fill_slot_s1 == SLOT_W'(s));
     assign b_hit = m_axi_bvalid && bready && (m_axi_bid == SLOT_W'(s));
 
-    // Next beat or key line to ask for
+    // Next beat or key line to ask for. The start is taken from the slot
+    // record in the cycle after allocation, to keep the issue choice off these
+    // registers, and a request in that cycle reads the record directly.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) alloc_q[s] <= 1'b0;
+      else alloc_q[s] <= alloc;
+    end
+
+    assign gather_addr[s] = alloc_q[s] ? issue_slot_info[s].local_addr : gather_addr_q[s];
+
     always_ff @(posedge clk) begin
-      if (alloc) gather_addr_q[s] <= issue_alloc_info.local_addr;
-      else if (request_sent) gather_addr_q[s] <= gather_addr_q[s] + 1'b1;
+      if (request_sent) gather_addr_q[s] <= gather_addr[s] + 1'b1;
+      else if (alloc_q[s]) gather_addr_q[s] <= issue_slot_info[s].local_addr;
     end
 
     // An aborted burst that never reached the AW queue is freed once its
@@ -311,7 +321,7 @@ module apy_dma_wr
         ctl_error_q[s] <= 1'b0;
       end else begin
         if (request_sent) begin
-          requested_q[s] <= requested_q[s] + (gather_key ? BURST_LEN_W'(2) : BURST_LEN_W'(1));
+          requested_q[s] <= requested_q[s] + (key_slot[s] ? BURST_LEN_W'(2) : BURST_LEN_W'(1));
         end
         if (fill) gathered_q[s] <= gathered_q[s] + 1'b1;
         if (fill_complete && (fill_slot_s1 == SLOT_W'(s))) aw_pushed_q[s] <= 1'b1;
