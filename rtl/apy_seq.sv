@@ -425,10 +425,11 @@ module apy_seq #(
     end
   end
 
-  // Fetch and issue run only while the job is live
+  // Fetch and issue run only while the job is live, and halt on the report itself
   assign stopped = (status_q != STATUS_OK) || seed_error_q[current_flag_id_q]
       || bus_error_q[current_flag_id_q] || abort_request_q[current_flag_id_q];
-  assign run = current_valid_q && !start_q && !end_valid_q && !stopped;
+  assign run = current_valid_q && !start_q && !end_valid_q && !stopped
+      && !dma_core_bus_error[current_flag_id_q];
 
   apy_seq_fetch u_fetch (
       .clk                  (clk),
