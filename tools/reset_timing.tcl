@@ -21,14 +21,38 @@ source $::env(SYNTH_RESET_HOOK)
 # Ideal reset copies
 # laypnr passes over set_ideal_network, so each copy's net gets a load of
 # nothing in place of its pins. Its driver then sees no load and the net has
-# no delay, as in synthesis.
+# no delay, as in synthesis. Synthesis can put inverters or buffers between a
+# copy and its unit's reset pins, and the ideal network runs through them, so
+# the nets behind them are taken too.
 set copy_nets [get_nets -quiet u_rst_sync.g_copy*.release_q]
 if {$top_label eq "top" && [llength $copy_nets] == 0} {
   error "no reset copies of the synchronizer found in $option(top)"
 }
-foreach net $copy_nets {
+set ideal_nets {}
+set frontier $copy_nets
+while {[llength $frontier] > 0} {
+  set next {}
+  foreach net $frontier {
+    lappend ideal_nets $net
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction==input"] {
+      set instance [get_cells -of_objects $pin]
+      set cell [get_lib_cells -quiet -of_objects $instance]
+      if {$cell eq ""} {
+        continue
+      }
+      if {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
+        foreach output [get_pins -of_objects $instance -filter "direction==output"] {
+          lappend next [get_nets -of_objects $output]
+        }
+      }
+    }
+  }
+  set frontier $next
+}
+foreach net $ideal_nets {
   set_load -subtract_pin_load 0 $net
 }
+puts "ideal reset nets: [llength $ideal_nets] from [llength $copy_nets] copies"
 
 reset_registers slack_max
 foreach unit $unit_order {
