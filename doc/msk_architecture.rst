@@ -273,45 +273,13 @@ until the seed read of the next job with that ``job_id``, which the sequencer
 queues only after the job has ended. A command of a flagged job that reaches
 the head of the queue with neither half taken is dropped. It goes to the
 write half as a request with no beats, which puts its notice, without the
-error, into the store notice FIFO once that FIFO is empty and none of the
-job's write bursts is left, so the sequencer still clears its scoreboard
-entry and takes the job's status and index from the failing command.
-
-A command that a half has already taken can also follow the failing one, for
-example a store taken by the write half while a load's share 1 walks, or a
-load walking behind a failing store or program fetch. So every command is
-numbered in queue order as it leaves the queue, and its walk, its read routes
-and its write records carry the number. The flag keeps the number of the
-job's oldest failing command. Four bits are enough, because a job has at
-most six commands in flight (its program fetch and five DMA entries) and
-numbers up to seven apart are ordered by their difference. From the cycle
-after the flag is set, each half treats the job's commands with a later
-number like dropped ones:
-
-- The read half starts no more bursts for such a walk. If the walk owes its
-  command's notice (share 1 of a load, or a program fetch) it waits until
-  every read burst in flight has landed and then puts a bare notice, without
-  the error, into its port's pending flits, so the notice still follows the
-  command's data. A share 0 walk just ends, and share 1 then ends the same
-  way as soon as it is taken.
-- The write half starts no more bursts for such a walk once its current
-  burst has asked for all its beats, and sends the notice it owes as a
-  dropped command does.
-- An asked burst of such a command that has not issued its AW is cancelled at
-  the head of the issue queue. It waits until W has sent every earlier beat,
-  so its own answers are next in the answer FIFO and are popped unsent while
-  W stays empty. If it carried its command's notice, that notice is held and sent
-  once the job's issued bursts are all answered.
-
-Commands ahead of the failing one go on, and the failing transfer still
-issues every burst, both shares of a store included. The flag is set one
-cycle after a B response and two cycles after an R beat on the bus, so an
-error response also holds every job burst of both halves (an AR fire, or an
-AW leaving the issue queue) in its own cycle and, for R, in the next one.
-Control transfers are not held. An error in share 0 of a load always comes
-back before its share 1 is requested. The cut changes only which bursts are
-issued and when, by the timing of host responses, and no new path carries
-data, so the share rules below hold as before.
+error, into the store notice FIFO once that FIFO is empty, so the sequencer
+still clears its scoreboard entry and takes the job's status and index from
+the failing command. A command whose share 0 has already gone belongs to the
+failing transfer or one ahead of it and goes on whole. An error in share 0 of
+a load always comes back before its share 1 is requested, so no command
+behind such a load puts a burst on the bus. A command taken before the error
+comes back (behind a failing share 1 or store, for example) still runs.
 
 Share order
 -----------
@@ -384,9 +352,8 @@ Checkers
      - AXI handshakes and burst shapes, no W gap inside a burst, FIFO and
        credit bounds, each job's work counts against the FIFOs, share order
        of loads and stores, the shadow tag (share, beat) of the R register,
-       the answer FIFO and the W register, the tags of the beats and asks
-       taken by each target port, no burst of a failed job's later commands
-       and the window of command numbers
+       the answer FIFO and the W register, and the tags of the beats and
+       asks taken by each target port
    * - ``apy_msk_ctrl_sva``
      - ``apy_msk_ctrl``
      - completions in fetch order, refused descriptors behind every live job

@@ -85,18 +85,6 @@ module apy_msk_dma
   localparam int unsigned LAND_W = $clog2(MSK_LAND_DEPTH + 1);
   localparam int unsigned JOBS = 2;
 
-  // Commands are numbered in queue order. A job has at most six commands in
-  // flight (its program fetch and five DMA entries), so four bits order any
-  // two of them.
-  localparam int unsigned CMD_SEQ_W = 4;
-
-  function automatic logic seq_after(input logic [CMD_SEQ_W-1:0] later,
-                                     input logic [CMD_SEQ_W-1:0] earlier);
-    logic [CMD_SEQ_W-1:0] distance;
-    distance = later - earlier;
-    return (distance != '0) && !distance[CMD_SEQ_W-1];
-  endfunction
-
   // Landing credits
   logic [SHARES-1:0][LAND_W-1:0] land_used_q;
   logic [SHARES-1:0][LAND_W-1:0] land_free;
@@ -122,24 +110,6 @@ module apy_msk_dma
   logic [JOBS-1:0] wr_job_error;
   logic [JOBS-1:0] bus_error_q;
   logic [JOBS-1:0] failed_q;
-
-  // Command order and the oldest failing command of each job
-  logic [CMD_SEQ_W-1:0] seq_q;
-  logic [CMD_SEQ_W-1:0] rd_error_seq;
-  logic [CMD_SEQ_W-1:0] wr_error_seq;
-  logic [JOBS-1:0][CMD_SEQ_W-1:0] fail_seq_q;
-  logic rd_error_seen;
-  logic wr_error_seen;
-  logic error_hold;
-  logic rd_walk_job;
-  logic [CMD_SEQ_W-1:0] rd_walk_seq;
-  logic rd_walk_cut;
-  logic wr_walk_job;
-  logic [CMD_SEQ_W-1:0] wr_walk_seq;
-  logic wr_walk_cut;
-  logic wr_issue_job;
-  logic [CMD_SEQ_W-1:0] wr_issue_seq;
-  logic wr_issue_cut;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -237,46 +207,20 @@ module apy_msk_dma
   assign dma_core_bus_error = bus_error_q;
 
   // A job with a bus error keeps its flag until the seed read of the next job
-  // with its job_id, which the sequencer queues only once the job has ended.
-  // The flag keeps the order number of the oldest command that failed, and
-  // both halves stop the walks and unissued bursts of the job's later commands.
+  // with its job_id, which the sequencer queues only once the job has ended
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed_q   <= '0;
-      fail_seq_q <= '0;
+      failed_q <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
         if (rd_job_error[j] || wr_job_error[j]) begin
           failed_q[j] <= 1'b1;
-          if (rd_job_error[j] && (!failed_q[j] || seq_after(fail_seq_q[j], rd_error_seq))
-              && !(wr_job_error[j] && seq_after(rd_error_seq, wr_error_seq))) begin
-            fail_seq_q[j] <= rd_error_seq;
-          end else if (wr_job_error[j] && (!failed_q[j] || seq_after(fail_seq_q[j], wr_error_seq)))
-          begin
-            fail_seq_q[j] <= wr_error_seq;
-          end
         end else if ((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))) begin
           failed_q[j] <= 1'b0;
         end
       end
     end
   end
-
-  // Order number of the command at the head of the queue, shared by its halves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seq_q <= '0;
-    else if (core_dma_cmd_valid && dma_core_cmd_ready) seq_q <= seq_q + 1'b1;
-  end
-
-  // An error response holds every job burst for the cycles before its job's
-  // flag is set, so no burst of a later command is offered behind it
-  assign error_hold = rd_error_seen || wr_error_seen;
-
-  // Walks and asked bursts of a failed job's later commands
-  assign rd_walk_cut = failed_q[rd_walk_job] && seq_after(rd_walk_seq, fail_seq_q[rd_walk_job]);
-  assign wr_walk_cut = failed_q[wr_walk_job] && seq_after(wr_walk_seq, fail_seq_q[wr_walk_job]);
-  assign wr_issue_cut = failed_q[wr_issue_job]
-      && seq_after(wr_issue_seq, fail_seq_q[wr_issue_job]);
 
   // New bursts and write strobes stop with the ring's abort
   assign job_halt = stop_q | ctrl_dma_job_halt;
@@ -289,8 +233,8 @@ module apy_msk_dma
   // A command that reaches the head of the queue after its job's bus error is
   // dropped. It goes to the write half with no beats, which sends only its
   // notice, without the error, so the sequencer takes the job's status and
-  // index from the failing command. A command whose share 0 has gone goes to
-  // its half, which ends it there if it follows the failing command.
+  // index from the failing command. A command whose share 0 has gone belongs
+  // to the failing transfer or an earlier one and goes on whole.
   assign cmd_dropped = !second_q && failed_q[core_dma_cmd.job_id];
   assign cmd_is_read = (core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD}) && !cmd_dropped;
   assign cmd_is_write = (core_dma_cmd.op == DMA_HSTORE) || cmd_dropped;
@@ -411,8 +355,7 @@ module apy_msk_dma
   end
 
   apy_msk_dma_rd #(
-      .LAND_W(LAND_W),
-      .SEQ_W (CMD_SEQ_W)
+      .LAND_W(LAND_W)
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -423,17 +366,10 @@ module apy_msk_dma
       .share0_idle  (land_idle[0]),
       .land_reserve (rd_land_reserve),
       .land_release (rd_land_release),
-      .req_seq      (seq_q),
       .job_stop     (stop_q),
       .job_halt     (job_halt),
       .job_busy     (rd_job_busy),
       .job_error    (rd_job_error),
-      .error_seq    (rd_error_seq),
-      .error_seen   (rd_error_seen),
-      .error_hold   (error_hold),
-      .walk_job     (rd_walk_job),
-      .walk_seq     (rd_walk_seq),
-      .walk_cut     (rd_walk_cut),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -454,9 +390,7 @@ module apy_msk_dma
       .flit         (rd_flit)
   );
 
-  apy_msk_dma_wr #(
-      .SEQ_W(CMD_SEQ_W)
-  ) u_wr (
+  apy_msk_dma_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
       .req_valid     (wr_req_valid),
@@ -465,20 +399,10 @@ module apy_msk_dma
       .req_data      (ctrl_dma_ctl.data),
       .land_room     (land_room_write),
       .land_reserve  (wr_land_reserve),
-      .req_seq       (seq_q),
       .job_stop      (stop_q),
       .job_halt      (job_halt),
       .job_busy      (wr_job_busy),
       .job_error     (wr_job_error),
-      .error_seq     (wr_error_seq),
-      .error_seen    (wr_error_seen),
-      .error_hold    (error_hold),
-      .walk_job      (wr_walk_job),
-      .walk_seq      (wr_walk_seq),
-      .walk_cut      (wr_walk_cut),
-      .issue_job     (wr_issue_job),
-      .issue_seq     (wr_issue_seq),
-      .issue_cut     (wr_issue_cut),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),

@@ -11,8 +11,7 @@ module apy_msk_dma_rd
   import apy_pkg::*;
   import apy_msk_pkg::*;
 #(
-    parameter int unsigned LAND_W = 6,
-    parameter int unsigned SEQ_W  = 4
+    parameter int unsigned LAND_W = 6
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -20,7 +19,6 @@ module apy_msk_dma_rd
     input  logic                                   req_valid,
     output logic                                   req_ready,
     input  msk_read_req_t                          req,
-    input  logic          [       SEQ_W-1:0]       req_seq,
     // landing credits of each target port
     input  logic          [SHARES-1:0][LAND_W-1:0] land_free,
     input  logic                                   share0_idle,
@@ -31,14 +29,6 @@ module apy_msk_dma_rd
     input  logic          [       1:0]             job_halt,
     output logic          [       1:0]             job_busy,
     output logic          [       1:0]             job_error,
-    output logic          [       SEQ_W-1:0]       error_seq,
-    // error responses on R, and the hold of job bursts behind them
-    output logic                                   error_seen,
-    input  logic                                   error_hold,
-    // the walk's command, and whether it follows its job's failing command
-    output logic                                   walk_job,
-    output logic          [       SEQ_W-1:0]       walk_seq,
-    input  logic                                   walk_cut,
     // AXI4 read channels
     output logic          [       3:0]             m_axi_arid,
     output logic          [      63:0]             m_axi_araddr,
@@ -85,7 +75,6 @@ module apy_msk_dma_rd
     logic [LOCAL_BEAT_W-1:0] local_beat;
     logic                    notice;
     logic                    first;
-    logic [SEQ_W-1:0]        seq;
   } route_t;
 
   // One flit waiting for its target port, with the notice that may follow it
@@ -96,16 +85,12 @@ module apy_msk_dma_rd
     logic [LOCAL_BEAT_W-1:0] local_beat;
     logic [BEAT_W-1:0]       data;
     logic                    notice;
-    logic                    bare;
     logic                    error;
   } pending_t;
 
   // Walker
   logic                                                current_valid_q;
   msk_read_req_t                                       current_q;
-  logic          [        SEQ_W-1:0]                   current_seq_q;
-  logic                                                walk_quiet;
-  logic                                                bare_fire;
   msk_read_req_t                                       walk_next;
   logic                                                share_gate;
   logic          [    PAGE_BEAT_W:0]                   page_left;
@@ -199,21 +184,10 @@ module apy_msk_dma_rd
   assign burst_room = burst_ctl || (land_free[current_q.share] >= burst_credits);
   assign walk_stop = current_valid_q && job_stop[current_q.job_id] && !burst_ctl;
 
-  // A walk behind its job's failing command issues nothing more. The half of
-  // a load or fetch that owes the notice sends it bare once every burst in
-  // flight has landed, so it still follows the command's data.
-  assign walk_job = current_q.job_id;
-  assign walk_seq = current_seq_q;
-  assign walk_quiet = current_valid_q && !burst_ctl && (current_q.kind != READ_SEED) && walk_cut;
-  assign bare_fire = walk_quiet && !walk_stop && current_q.notice && (route_count == '0)
-      && !r_valid_q && (land_free[current_q.share] != '0);
-
   // A zero fill lands one beat a cycle straight into share 1's pending flits
-  assign zero_fire = current_valid_q && !walk_stop && !walk_quiet && (current_q.kind == READ_ZERO)
-      && burst_room;
-  assign burst_want = current_valid_q && !walk_stop && !walk_quiet && (current_q.kind != READ_ZERO)
-      && burst_room && route_push_ready && !host_beat_settle_q
-      && (burst_ctl || (!job_halt[current_q.job_id] && !error_hold));
+  assign zero_fire = current_valid_q && !walk_stop && (current_q.kind == READ_ZERO) && burst_room;
+  assign burst_want = current_valid_q && !walk_stop && (current_q.kind != READ_ZERO) && burst_room
+      && route_push_ready && !host_beat_settle_q && (burst_ctl || !job_halt[current_q.job_id]);
   assign burst_fire = burst_want && ar_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,8 +195,7 @@ module apy_msk_dma_rd
       current_valid_q <= 1'b0;
     end else if (req_valid && req_ready) begin
       current_valid_q <= 1'b1;
-    end else if (walk_stop || bare_fire || (walk_quiet && !current_q.notice)
-        || ((burst_fire || zero_fire) && burst_last)) begin
+    end else if (walk_stop || ((burst_fire || zero_fire) && burst_last)) begin
       current_valid_q <= 1'b0;
     end
   end
@@ -249,11 +222,6 @@ module apy_msk_dma_rd
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) current_seq_q <= '0;
-    else if (req_valid && req_ready) current_seq_q <= req_seq;
-  end
-
   // The first burst of a transfer restarts its error sum. Share 1 of a load
   // goes on with share 0's, so an error in either reaches the load's notice.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,7 +238,6 @@ module apy_msk_dma_rd
   always_comb begin
     land_reserve = '0;
     if (burst_fire || zero_fire) land_reserve[current_q.share] = burst_ctl ? '0 : burst_credits;
-    if (bare_fire) land_reserve[current_q.share] = LAND_W'(1);
   end
 
   // The counter prepares its page step a cycle after each change, so a burst
@@ -322,7 +289,6 @@ module apy_msk_dma_rd
     route_push.local_beat = current_q.local_beat;
     route_push.notice     = burst_last && current_q.notice;
     route_push.first      = first_burst_q && !current_q.share;
-    route_push.seq        = current_seq_q;
   end
 
   apy_fifo #(
@@ -385,7 +351,6 @@ module apy_msk_dma_rd
     r_pending.local_beat = route_head.local_beat + LOCAL_BEAT_W'(r_beat_q);
     r_pending.data       = r_data_q;
     r_pending.notice     = r_notice;
-    r_pending.bare       = 1'b0;
     r_pending.error      = r_error_sum;
   end
 
@@ -411,21 +376,7 @@ module apy_msk_dma_rd
           local_beat: current_q.local_beat,
           data: '0,
           notice: burst_last && current_q.notice,
-          bare: 1'b0,
           error: r_error_sum_q
-      };
-    end
-    if (bare_fire) begin
-      pending_push[current_q.share] = 1'b1;
-      pending_push_data[current_q.share] = pending_t'{
-          ftype: FLIT_NOTICE,
-          job_id: current_q.job_id,
-          tag: current_q.tag,
-          local_beat: '0,
-          data: '0,
-          notice: 1'b1,
-          bare: 1'b1,
-          error: 1'b0
       };
     end
   end
@@ -446,18 +397,15 @@ module apy_msk_dma_rd
         .count     (pending_count[s])
     );
 
-    // A flit with a notice leaves in two cycles, the notice second, and a bare
-    // notice in one
-    assign pending_pop[s] = pending_valid[s]
-        && (!pending_head[s].notice || notice_phase_q[s] || pending_head[s].bare);
+    // A flit with a notice leaves in two cycles, the notice second
+    assign pending_pop[s] = pending_valid[s] && (!pending_head[s].notice || notice_phase_q[s]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         notice_phase_q[s] <= 1'b0;
         flit_valid_q[s]   <= 1'b0;
       end else begin
-        notice_phase_q[s] <= pending_valid[s] && pending_head[s].notice && !pending_head[s].bare
-            && !notice_phase_q[s];
+        notice_phase_q[s] <= pending_valid[s] && pending_head[s].notice && !notice_phase_q[s];
         flit_valid_q[s]   <= pending_valid[s];
       end
     end
@@ -470,7 +418,7 @@ module apy_msk_dma_rd
         flit_q[s].hdr.job_id <= pending_head[s].job_id;
         flit_q[s].hdr.tag    <= pending_head[s].tag;
         flit_q[s].hdr.last   <= 1'b1;
-        if (notice_phase_q[s] || pending_head[s].bare) begin
+        if (notice_phase_q[s]) begin
           flit_q[s].hdr.ftype <= FLIT_NOTICE;
           flit_q[s].data      <= BEAT_W'(pending_head[s].error);
         end else begin
@@ -547,11 +495,5 @@ module apy_msk_dma_rd
       job_error[route_head.job_id] = 1'b1;
     end
   end
-
-  assign error_seq = route_head.seq;
-
-  // An error response, on the bus or in the R register, until the job's flag
-  // is set. Control and dropped beats count too, which only delays a burst.
-  assign error_seen = (m_axi_rvalid && m_axi_rresp[1]) || (r_valid_q && r_error_q);
 
 endmodule

@@ -11,9 +11,7 @@
 module apy_msk_dma_wr
   import apy_pkg::*;
   import apy_msk_pkg::*;
-#(
-    parameter int unsigned SEQ_W = 4
-) (
+(
     input  logic                        clk,
     input  logic                        rst_n,
     // one request at a time, with the data of a control write
@@ -21,7 +19,6 @@ module apy_msk_dma_wr
     output logic                        req_ready,
     input  msk_write_req_t              req,
     input  logic           [BEAT_W-1:0] req_data,
-    input  logic           [ SEQ_W-1:0] req_seq,
     // room for one flit in each target port
     input  logic           [SHARES-1:0] land_room,
     output logic           [SHARES-1:0] land_reserve,
@@ -30,18 +27,6 @@ module apy_msk_dma_wr
     input  logic           [       1:0] job_halt,
     output logic           [       1:0] job_busy,
     output logic           [       1:0] job_error,
-    output logic           [ SEQ_W-1:0] error_seq,
-    // error responses on B, and the hold of job bursts behind them
-    output logic                        error_seen,
-    input  logic                        error_hold,
-    // the walk's command and the oldest asked burst's, and whether each
-    // follows its job's failing command
-    output logic                        walk_job,
-    output logic           [ SEQ_W-1:0] walk_seq,
-    input  logic                        walk_cut,
-    output logic                        issue_job,
-    output logic           [ SEQ_W-1:0] issue_seq,
-    input  logic                        issue_cut,
     // AXI4 write channels
     output logic           [       3:0] m_axi_awid,
     output logic           [      63:0] m_axi_awaddr,
@@ -99,13 +84,12 @@ module apy_msk_dma_wr
   } w_burst_t;
 
   typedef struct packed {
-    logic             ctl;
-    logic             job_id;
-    logic [3:0]       tag;
-    logic             notice;
-    logic             last;
-    logic             first;
-    logic [SEQ_W-1:0] seq;
+    logic       ctl;
+    logic       job_id;
+    logic [3:0] tag;
+    logic       notice;
+    logic       last;
+    logic       first;
   } b_burst_t;
 
   typedef struct packed {
@@ -124,8 +108,6 @@ module apy_msk_dma_wr
   // Walker
   logic                                        current_valid_q;
   msk_write_req_t                              current_q;
-  logic           [                 SEQ_W-1:0] current_seq_q;
-  logic                                        walk_quiet;
   logic           [           BURST_LEN_W-1:0] ask_left_q;
   logic           [             W_COUNT_W-1:0] asked_q;
   logic           [             W_COUNT_W-1:0] answer_room_q;
@@ -154,18 +136,7 @@ module apy_msk_dma_wr
   issue_t                                      issue_head;
   logic                                        issue_go;
   logic                                        aw_pop;
-  logic                                        issue_pop;
   logic           [             W_COUNT_W-1:0] unclaimed_q;
-
-  // Asked bursts of a failed job's later commands, dropped unissued
-  logic                                        cancel_fire;
-  logic           [           BURST_LEN_W-1:0] discard_left_q;
-  logic                                        discard_job_q;
-  logic                                        discard_pop;
-  logic                                        owed_valid_q;
-  logic                                        owed_job_q;
-  logic           [                       3:0] owed_tag_q;
-  logic                                        owed_send;
 
   // Burst orders
   w_burst_t                                    w_order_push;
@@ -223,7 +194,6 @@ module apy_msk_dma_wr
   // Work in flight of each job
   logic           [                  JOBS-1:0] job_walk;
   logic           [  JOBS-1:0][JOB_BURST_W-1:0] job_bursts_q;
-  logic           [  JOBS-1:0][JOB_BURST_W-1:0] job_issued_q;
   logic           [ JOBS-1:0][JOB_NOTICE_W-1:0] job_notices_q;
 
   // A store's half waits until every earlier ask is answered. So share 1 of a
@@ -252,23 +222,17 @@ module apy_msk_dma_wr
       && issue_ready && !host_beat_settle_q && (current_q.ctl || !job_halt[current_q.job_id]);
   assign burst_fire = burst_want;
 
-  // A request with no beats is a dropped command, and a walk behind its job's
-  // failing command starts no more bursts. Either sends only its notice, if
-  // its half owes one, once none of the job's bursts is left, so the notice
-  // follows every B of the command. It also waits for an empty notice FIFO so
-  // that no B of a store finds it full.
-  assign walk_job = current_q.job_id;
-  assign walk_seq = current_seq_q;
-  assign walk_quiet = !current_q.ctl && (walk_cut || (current_q.beats == '0));
-  assign walk_empty = current_valid_q && walk_quiet && (ask_left_q == '0);
-  assign empty_notice = walk_empty && !walk_stop && current_q.notice
-      && (job_bursts_q[current_q.job_id] == '0) && !owed_valid_q && !notice_push && !notice_valid;
+  // A request with no beats is a dropped command, which sends only its notice.
+  // It waits for an empty notice FIFO so that no B of a store finds it full.
+  assign walk_empty = current_valid_q && !current_q.ctl && (current_q.beats == '0)
+      && (ask_left_q == '0);
+  assign empty_notice = walk_empty && !walk_stop && !notice_push && !notice_valid;
 
   // A request ends with its last ask, with its burst for a control write, or
-  // with its notice when it has no beats left
+  // with its notice when it has no beats
   assign request_done = (burst_fire && burst_last && current_q.ctl)
       || (ask_fire && (ask_left_q == BURST_LEN_W'(1)) && (current_q.beats == '0))
-      || empty_notice || (walk_empty && !walk_stop && !current_q.notice);
+      || empty_notice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,11 +250,6 @@ module apy_msk_dma_wr
   // address is kept by the page counter.
   assign page_offset_sum = {1'b0, current_q.host_beat[PAGE_BEAT_W-1:0]}
       + (PAGE_BEAT_W + 1)'(burst_beats);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) current_seq_q <= '0;
-    else if (req_valid && req_ready) current_seq_q <= req_seq;
-  end
 
   always_ff @(posedge clk) begin
     if (req_valid && req_ready) begin
@@ -347,7 +306,6 @@ module apy_msk_dma_wr
   assign b_order_push.notice = current_q.notice;
   assign b_order_push.last = burst_last;
   assign b_order_push.first = first_burst_q && !current_q.share;
-  assign b_order_push.seq = current_seq_q;
 
   // The first burst of a store restarts its error sum, and share 1 goes on
   // with share 0's, so an error in either reaches the store's notice
@@ -395,14 +353,10 @@ module apy_msk_dma_wr
       .push_ready(issue_ready),
       .push_data (issue_push),
       .pop_valid (issue_valid),
-      .pop_ready (issue_pop),
+      .pop_ready (aw_pop),
       .pop_data  (issue_head),
       .count     (issue_count)
   );
-
-  assign issue_pop = aw_pop || cancel_fire;
-  assign issue_job = issue_head.b.job_id;
-  assign issue_seq = issue_head.b.seq;
 
   // Answers not yet claimed by an issued burst. Answers come in ask order, so
   // the head burst's answers are all in once enough are unclaimed.
@@ -411,47 +365,12 @@ module apy_msk_dma_wr
       unclaimed_q <= '0;
     end else begin
       unclaimed_q <= unclaimed_q + W_COUNT_W'(answer_push)
-          - ((issue_pop && !issue_head.w.ctl) ? W_COUNT_W'(issue_head.w.len) : '0);
+          - ((aw_pop && !issue_head.w.ctl) ? W_COUNT_W'(issue_head.w.len) : '0);
     end
   end
 
-  assign issue_go = issue_valid && w_order_ready && b_order_ready && (discard_left_q == '0)
-      && (issue_head.w.ctl || ((unclaimed_q >= W_COUNT_W'(issue_head.w.len))
-      && !issue_cut && !error_hold));
-
-  // A cancelled burst leaves once W has sent every earlier beat, so its own
-  // answers are next in the FIFO and are popped unsent, and W holds no beat
-  // across them. Its command's notice, if it carries one, is owed until the
-  // job's issued bursts are answered.
-  assign cancel_fire = issue_valid && !issue_head.w.ctl && issue_cut && !w_order_valid && !w_valid_q
-      && (discard_left_q == '0) && (unclaimed_q >= W_COUNT_W'(issue_head.w.len))
-      && !(owed_valid_q && issue_head.b.last && issue_head.b.notice);
-  assign discard_pop = (discard_left_q != '0) && answer_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      discard_left_q <= '0;
-      discard_job_q  <= 1'b0;
-      owed_valid_q   <= 1'b0;
-      owed_job_q     <= 1'b0;
-      owed_tag_q     <= '0;
-    end else begin
-      if (cancel_fire) begin
-        discard_left_q <= issue_head.w.len;
-        discard_job_q  <= issue_head.b.job_id;
-      end else if (discard_pop) discard_left_q <= discard_left_q - 1'b1;
-      if (cancel_fire && issue_head.b.last && issue_head.b.notice) begin
-        owed_valid_q <= 1'b1;
-        owed_job_q   <= issue_head.b.job_id;
-        owed_tag_q   <= issue_head.b.tag;
-      end else if (owed_send || (owed_valid_q && job_stop[owed_job_q])) begin
-        owed_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign owed_send = owed_valid_q && !job_stop[owed_job_q] && (job_issued_q[owed_job_q] == '0)
-      && !notice_push && !notice_valid;
+  assign issue_go = issue_valid && w_order_ready && b_order_ready
+      && (issue_head.w.ctl || (unclaimed_q >= W_COUNT_W'(issue_head.w.len)));
 
   // Address channel
   apy_dma_axi_addr u_aw (
@@ -585,7 +504,7 @@ module apy_msk_dma_wr
   assign w_beat_ready = w_order_valid && (w_order_head.ctl ? ctl_data_valid_q : answer_valid);
   assign w_load = w_beat_ready && (!w_valid_q || m_axi_wready);
   assign w_stop = !w_order_head.ctl && job_halt[w_order_head.job_id];
-  assign answer_pop = (w_load && !w_order_head.ctl) || discard_pop;
+  assign answer_pop = w_load && !w_order_head.ctl;
   assign w_order_pop = w_load && (w_beat_q == w_order_head.len - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -636,21 +555,10 @@ module apy_msk_dma_wr
   // A store's notice, unless its job has stopped, or a dropped command's
   assign notice_push = m_axi_bvalid && b_order_head.last && b_order_head.notice && !b_order_head.ctl
       && !job_stop[b_order_head.job_id];
-  assign notice_enqueue = notice_push || owed_send || empty_notice;
-
-  always_comb begin
-    notice_push_data.job_id = current_q.job_id;
-    notice_push_data.tag = current_q.tag;
-    notice_push_data.error = 1'b0;
-    if (notice_push) begin
-      notice_push_data.job_id = b_order_head.job_id;
-      notice_push_data.tag = b_order_head.tag;
-      notice_push_data.error = b_error;
-    end else if (owed_send) begin
-      notice_push_data.job_id = owed_job_q;
-      notice_push_data.tag = owed_tag_q;
-    end
-  end
+  assign notice_enqueue = notice_push || empty_notice;
+  assign notice_push_data.job_id = notice_push ? b_order_head.job_id : current_q.job_id;
+  assign notice_push_data.tag = notice_push ? b_order_head.tag : current_q.tag;
+  assign notice_push_data.error = notice_push && b_error;
   assign notice_send = notice_valid && flit_ready[0] && land_room[0];
 
   apy_fifo #(
@@ -668,23 +576,17 @@ module apy_msk_dma_wr
       .count     (notice_count)
   );
 
-  // Work in flight of each job: the walk, its bursts until their B or their
-  // cancel, its notices until they are sent and an owed notice. A burst's
-  // asks are answered before its AW and its W beats leave before its B, so the
-  // burst count covers them. The issued count is the part of it past AW.
+  // Work in flight of each job: the walk, its bursts until their B, and its
+  // notices until they are sent. A burst's asks are answered before its AW and
+  // its W beats leave before its B, so the burst count covers them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_bursts_q  <= '0;
-      job_issued_q  <= '0;
       job_notices_q <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
         job_bursts_q[j] <= job_bursts_q[j]
             + JOB_BURST_W'(burst_fire && !current_q.ctl && (current_q.job_id == 1'(j)))
-            - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)))
-            - JOB_BURST_W'(cancel_fire && (issue_head.b.job_id == 1'(j)));
-        job_issued_q[j] <= job_issued_q[j]
-            + JOB_BURST_W'(aw_pop && !issue_head.w.ctl && (issue_head.b.job_id == 1'(j)))
             - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)));
         job_notices_q[j] <= job_notices_q[j]
             + JOB_NOTICE_W'(notice_enqueue && (notice_push_data.job_id == 1'(j)))
@@ -696,9 +598,7 @@ module apy_msk_dma_wr
   always_comb begin
     for (int unsigned j = 0; j < JOBS; j++) begin
       job_walk[j] = current_valid_q && !current_q.ctl && (current_q.job_id == 1'(j));
-      job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0)
-          || (owed_valid_q && (owed_job_q == 1'(j)))
-          || ((discard_left_q != '0) && (discard_job_q == 1'(j)));
+      job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0);
     end
   end
 
@@ -710,8 +610,5 @@ module apy_msk_dma_wr
       job_error[b_order_head.job_id] = 1'b1;
     end
   end
-
-  assign error_seq = b_order_head.seq;
-  assign error_seen = m_axi_bvalid && m_axi_bresp[1];
 
 endmodule

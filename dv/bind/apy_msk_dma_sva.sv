@@ -104,36 +104,8 @@ module apy_msk_dma_sva
     input logic                                             m_axi_bvalid,
     input logic                                             dma_core_abort_done,
     input logic                                             core_dma_abort_job_id,
-    input logic           [                1:0]             dma_core_bus_error,
-    // later commands of a failed job
-    input logic                                             error_hold,
-    input logic                                             rd_zero_fire,
-    input logic           [         SHARES-1:0]             rd_bare_push,
-    input logic                                             rd_burst_ctl,
-    input logic                                             rd_walk_quiet,
-    input logic                                             wr_burst_fire,
-    input logic                                             wr_current_ctl,
-    input logic                                             wr_walk_cut,
-    input logic                                             wr_walk_valid,
-    input logic                                             wr_aw_pop,
-    input logic                                             wr_issue_ctl,
-    input logic                                             wr_issue_cut,
-    input logic           [                3:0]             seq_next,
-    input logic                                             rd_walk_valid,
-    input logic           [                3:0]             rd_walk_seq,
-    input logic           [                3:0]             wr_walk_seq,
-    input logic                                             route_valid,
-    input logic           [                3:0]             route_seq,
-    input logic                                             issue_valid,
-    input logic           [                3:0]             issue_seq
+    input logic           [                1:0]             dma_core_bus_error
 );
-
-  // Command numbers in flight stay within the window that orders them
-  function automatic logic seq_live(input logic [3:0] seq);
-    logic [3:0] behind;
-    behind = seq_next - seq;
-    return !behind[3];
-  endfunction
 
   typedef struct packed {
     logic                    valid;
@@ -435,7 +407,6 @@ module apy_msk_dma_sva
       pending_push_tag[p] = '{valid: 1'b1, share: r_share, beat: r_beat};
       if (zero_fire && (p == 1))
         pending_push_tag[p] = '{valid: 1'b1, share: 1'b1, beat: zero_beat};
-      if (rd_bare_push[p]) pending_push_tag[p] = '0;
     end
   end
 
@@ -484,30 +455,6 @@ module apy_msk_dma_sva
         port_beat[p] && out_tag_q[p].share |-> !port_share0_q[p][out_tag_q[p].beat])
     else $error("a target port took share 1 of a beat after share 0 of it");
   end
-
-  // A bus error stops its job's later commands between bursts, and no job
-  // burst starts in the cycles before the job's flag is set
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_burst_fire && !rd_burst_ctl |-> !error_hold)
-  else $error("read burst started in the cycle of an error response");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_aw_pop && !wr_issue_ctl |-> !error_hold && !wr_issue_cut)
-  else $error("write burst of a later command issued after its job's error");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_walk_quiet |-> !rd_burst_fire && !rd_zero_fire)
-  else $error("read walk behind a failing command went on");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_walk_valid && !wr_current_ctl && wr_walk_cut |-> !wr_burst_fire)
-  else $error("write walk behind a failing command went on");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!rd_walk_valid || rd_burst_ctl || seq_live(rd_walk_seq))
-      && (!wr_walk_valid || wr_current_ctl || seq_live(wr_walk_seq))
-      && (!route_valid || seq_live(route_seq)) && (!issue_valid || seq_live(issue_seq)))
-  else $error("command number outside the window that orders commands");
 
 endmodule
 
@@ -598,25 +545,5 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .m_axi_bvalid(m_axi_bvalid),
     .dma_core_abort_done(dma_core_abort_done),
     .core_dma_abort_job_id(core_dma_abort_job_id),
-    .dma_core_bus_error(dma_core_bus_error),
-    .error_hold(error_hold),
-    .rd_zero_fire(u_rd.zero_fire),
-    .rd_bare_push({u_rd.bare_fire && u_rd.current_q.share, u_rd.bare_fire && !u_rd.current_q.share}),
-    .rd_burst_ctl(u_rd.burst_ctl),
-    .rd_walk_quiet(u_rd.walk_quiet),
-    .wr_burst_fire(u_wr.burst_fire),
-    .wr_current_ctl(u_wr.current_q.ctl),
-    .wr_walk_cut(u_wr.walk_cut),
-    .wr_walk_valid(u_wr.current_valid_q),
-    .wr_aw_pop(u_wr.aw_pop),
-    .wr_issue_ctl(u_wr.issue_head.w.ctl),
-    .wr_issue_cut(u_wr.issue_cut),
-    .seq_next(seq_q),
-    .rd_walk_valid(u_rd.current_valid_q && (u_rd.current_q.kind != READ_SEED)),
-    .rd_walk_seq(u_rd.current_seq_q),
-    .wr_walk_seq(u_wr.current_seq_q),
-    .route_valid(u_rd.route_valid && (u_rd.route_head.kind inside {READ_PROG, READ_LOAD})),
-    .route_seq(u_rd.route_head.seq),
-    .issue_valid(u_wr.issue_valid && !u_wr.issue_head.w.ctl),
-    .issue_seq(u_wr.issue_head.b.seq)
+    .dma_core_bus_error(dma_core_bus_error)
 );

@@ -196,13 +196,6 @@ module apy_msk_dma_share_fv #(
       end
     end
     if (core_dma_seed_valid) assume (core_dma_seed.beats == BEAT_COUNT_W'(16));
-    // The seed read of a job_id comes only once the job before with that job_id has ended, so
-    // never while one of its commands is half taken or its store is walked
-    if (core_dma_seed_valid) begin
-      assume (!(u_dma.second_q && (cmd_held_q.job_id == core_dma_seed.job_id)));
-      assume (!(u_dma.u_wr.current_valid_q && !u_dma.u_wr.current_q.ctl
-          && (u_dma.u_wr.current_q.job_id == core_dma_seed.job_id)));
-    end
     if (ctrl_dma_ctl_valid) assume (ctrl_dma_ctl.beats != '0);
   end
 
@@ -295,10 +288,9 @@ module apy_msk_dma_share_fv #(
     assign walk_share1 = u_dma.u_rd.current_valid_q && (u_dma.u_rd.current_q.kind == READ_LOAD)
         && u_dma.u_rd.current_q.share;
 
-    // Width of a route entry, as route_t of the read half lays it out, kind and share first and
-    // the four-bit command number last. The assertion on the head below fails if the layout
-    // moves.
-    localparam int unsigned ROUTE_W = 3 + 1 + 1 + 4 + CTL_TAG_W + LOCAL_BEAT_W + 1 + 1 + 4;
+    // Width of a route entry, as route_t of the read half lays it out, kind and share first.
+    // The assertion on the head below fails if the layout moves.
+    localparam int unsigned ROUTE_W = 3 + 1 + 1 + 4 + CTL_TAG_W + LOCAL_BEAT_W + 1 + 1;
 
     function automatic logic load_share(input logic [ROUTE_W-1:0] route, input logic share);
       return (route[ROUTE_W-1-:3] == READ_LOAD) && (route[ROUTE_W-4] == share);
@@ -467,13 +459,6 @@ module apy_msk_dma_share_fv #(
         + 11'(u_dma.u_wr.current_q.beats);
     assign ask_latest = ask.valid ? ask : ask_last_q;
 
-    // The held command follows its job's failing command, so its walks stop early
-    logic [3:0] cmd_distance;
-    logic       cmd_cut;
-
-    assign cmd_distance = u_dma.seq_q - u_dma.fail_seq_q[cmd_held_q.job_id];
-    assign cmd_cut = u_dma.failed_q[cmd_held_q.job_id] && (cmd_distance != '0) && !cmd_distance[3];
-
     always_comb begin
       if (!first_cycle_q && u_dma.second_q) assert (cmd_wait_q);
       if (!first_cycle_q && u_dma.second_q && cmd_two_shares && !u_dma.stop_q[cmd_held_q.job_id])
@@ -483,14 +468,13 @@ module apy_msk_dma_share_fv #(
           if (u_dma.u_wr.current_q.local_beat != cmd_held_q.local_addr[10:0])
             assert (ask_latest.valid && !ask_latest.share
                 && (ask_latest.beat == u_dma.u_wr.current_q.local_beat - 1'b1));
-        end else if (!cmd_cut) begin
+        end else begin
           assert (ask_latest.valid && !ask_latest.share && (ask_latest.beat == cmd_end - 1'b1));
         end
       end
       if (!first_cycle_q && walk_store && u_dma.u_wr.current_q.share && ask_latest.valid
           && !ask_latest.share) begin
-        assert ((ask_latest.beat == walk_end - 1'b1)
-            || (u_dma.wr_walk_cut && (u_dma.u_wr.ask_left_q == '0)));
+        assert (ask_latest.beat == walk_end - 1'b1);
         assert (12'(u_dma.u_wr.ask_left_q) + 12'(u_dma.u_wr.current_q.beats) >= 12'd2);
       end
     end
@@ -595,9 +579,6 @@ module apy_msk_dma_share_fv #(
           if (ANSWER_COUNT_W'(k + 1) == answer_count)
             assert (order_watch[k] == watch(answer_last_q));
         end
-        // A cancelled burst's answers are popped unsent while W and W order are empty
-        if (u_dma.u_wr.discard_left_q != '0)
-          assert (!u_dma.u_wr.w_order_valid && !u_dma.u_wr.w_valid_q);
         if (w_watch_q == WATCH_SHARE0) begin
           if (answer_count != '0) begin
             assert (head_watch != WATCH_SHARE1);
