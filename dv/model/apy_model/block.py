@@ -155,6 +155,7 @@ class Block:
         self.maybe = [False] * RINGS
         self.past_error = [0] * RINGS
         self.error_first = [False] * RINGS
+        self.cut_short = [0] * RINGS
         self.keymem.reset()
         self.hostmem.reset()
 
@@ -390,8 +391,10 @@ class Block:
             partial = (bool(fate) and self.partial[ring_index]) or maybe
             self.hostmem.track(accesses)
             self.hostmem.cut(partial)
-            # Only the engine's core takes error_first
+            # Only the engine's core takes error_first and cut_short
             extra = {"error_first": True} if self.error_first[ring_index] else {}
+            if self.cut_short[ring_index]:
+                extra["cut_short"] = self.cut_short[ring_index]
             outcome = self.core.run(descriptor, ring.context, self.past_error[ring_index], **extra)
             quiet = getattr(outcome, "quiet", [])
             self.hostmem.cut(False)

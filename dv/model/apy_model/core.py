@@ -163,7 +163,7 @@ class Core:
         self.hostmem = hostmem
         self.keymem = keymem
 
-    def run(self, descriptor, context, past_error=0, error_first=False):
+    def run(self, descriptor, context, past_error=0, error_first=False, cut_short=0):
         """Run one job.
 
         past_error is the number of instructions after a failing HLOAD that
@@ -171,10 +171,15 @@ class Core:
         be KLOADs, whose faults then count. With error_first the test knows
         instead that the failing transfer's error comes back before any later
         instruction can issue, so none of them runs, and their host ranges
-        are listed for the testbench to keep quiet.
+        are listed for the testbench to keep quiet. With cut_short the test
+        knows that this many host transfers after the failing one are under
+        way when its error comes back. Their bursts issued before it finish
+        and none after it issues, so their host writes may or may not land,
+        and the host ranges of every later instruction are kept quiet as
+        with error_first.
         """
-        if past_error and error_first:
-            raise ValueError("past_error and error_first exclude each other")
+        if past_error and (error_first or cut_short):
+            raise ValueError("past_error excludes error_first and cut_short")
         d = descriptor
         n = 1 << d.log2n
         q = d.q
@@ -330,7 +335,10 @@ class Core:
                 # The transfer's other bursts complete, nothing later issues
                 bus_error = k
                 outcome.executed.append((k, str(instruction), "bus error"))
-                if error_first:
+                if cut_short:
+                    self._cut_short(program, k, cut_short, d, slots, unspecified, written,
+                                    outcome, context)
+                if error_first or cut_short:
                     self._quiet_ranges(program, k, d, outcome)
                 else:
                     first_fault_lines, illegal = self._past_error(
@@ -376,7 +384,60 @@ class Core:
             if start <= high and end >= low:
                 raise AmbiguousTest(f"{later} touches the failing transfer's host range")
             outcome.quiet.append((low, high, start, end))
-        outcome.executed.append((failing, "later instructions", "none runs, the error is first"))
+        outcome.executed.append((failing, "later instructions", "none issues after the error"))
+
+    def _cut_short(self, program, failing, count, descriptor, slots, unspecified, written,
+                   outcome, context):
+        """Host transfers under way at the failing transfer's error response.
+
+        Their writes to host memory and key memory may or may not land, so
+        they go to the optional list and no later read may use them.
+        """
+        n = 1 << descriptor.log2n
+        later = program[failing + 1:failing + 1 + count]
+        if len(later) < count:
+            raise ValueError("fewer instructions after the bus error than cut short")
+        written = list(written)
+        self.hostmem.cut(True)
+        for index, instruction in enumerate(later, failing + 1):
+            op = instruction.opcode
+            if op not in USES_BUFFER or illegal_reason(instruction, descriptor, written) or \
+                    hazard(program[failing], instruction):
+                raise AmbiguousTest(f"{instruction} cannot be under way at the bus error")
+            address = host_address(descriptor, instruction)
+            if self.hostmem.error_at(address, 4 * n):
+                raise AmbiguousTest(f"{instruction} cut short meets an error range")
+            if op == OP_HLOAD:
+                self.hostmem.read(address, 4 * n)
+            elif op == OP_HSTORE:
+                beats = range(4 * n // BEAT_BYTES) if unspecified[instruction.a] else ()
+                self.hostmem.write(address, words_to_bytes(slots[instruction.a]),
+                                   unspecified=beats)
+            elif op == OP_KEYSTORE:
+                value = np.zeros(n, dtype=np.uint64)
+                beats = []
+                for i in range(n // 16):
+                    line = instruction.line + i
+                    self._touch(outcome, line, False)
+                    words, fault = self.keymem.read(line, context)
+                    if fault:
+                        raise AmbiguousTest("faults of a KEYSTORE cut short are not counted")
+                    value[16 * i:16 * i + 16] = words
+                    if self.keymem.unspecified_for(line, context):
+                        beats += [2 * i, 2 * i + 1]
+                self.hostmem.write(address, words_to_bytes(value), unspecified=beats)
+            else:
+                self.hostmem.read(address, 4 * n)
+                for i in range(n // 16):
+                    self._touch(outcome, instruction.line + i, True)
+                self.keymem.spoil(instruction.line, n // 16, context)
+            key = key_range(instruction, n)
+            if key:
+                outcome.key_ranges.append(key)
+            for slot in slots_written(instruction):
+                written[slot] = True
+            outcome.executed.append((index, str(instruction), "under way at the bus error"))
+        self.hostmem.cut(False)
 
     def _past_error(self, program, failing, past_error, descriptor, written, outcome, context,
                     first_fault_lines):

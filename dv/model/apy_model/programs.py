@@ -446,3 +446,64 @@ def operands_above_q(scenario, rings):
         scenario.submit(ring, [transform_job(scenario, log2n, q=other)])
     for ring in range(rings):
         scenario.wait(ring)
+
+
+def error_window(scenario, error, later, alignments, ring=0, context=37):
+    """Jobs whose next host transfer is issuing its bursts when the transfer ahead of it fails.
+
+    error is "write" for SLVERR or DECERR on a B response of an HSTORE, or
+    "read" for one on an R beat of an HLOAD (of a KEYLOAD when later is
+    "hload", because the bursts of a load wait for the landing space of the
+    load ahead). later is "hstore", "keystore", "hload" or "keyload". The
+    later instruction waits for exactly what the failing one waits for, or
+    for nothing, so the DMA splits it right behind the failing transfer.
+    Each job takes one (delay, beat) of alignments: the bursts of the
+    failing transfer are answered delay cycles after their AR or last beat,
+    and the beat numbered beat of the transfer is in error. Steps of one
+    cycle in the delay of a write, or of one beat in the beat of a read, move
+    the error response one cycle along the later transfer's bursts, and
+    none of them may be newly offered after it.
+    """
+    log2n = 10
+    n = 1 << log2n
+    lines = n // 16
+    words = 4 * n
+    owned, free = 0, lines
+    scenario.memory_profile(0)
+    scenario.setup_ring(ring, context=context, size=6)
+    q = scenario.prime(log2n + 1)
+
+    # Key lines of the context
+    keys = scenario.job(log2n, [KEYLOAD(owned, 0, 0)], q=q, buffer_bytes=words)
+    scenario.place_words(keys.buffers[0], scenario.residues(n, q))
+    scenario.submit(ring, [keys])
+    scenario.wait(ring)
+
+    jobs = []
+    for index, (delay, beat) in enumerate(alignments):
+        line = free + index * lines
+        programs = {
+            ("write", "hstore"): [HLOAD(0, 2, 0), HLOAD(1, 2, words), HSTORE(0, 0, 0),
+                                  HSTORE(1, 1, 0)],
+            ("write", "hload"): [HLOAD(0, 2, 0), HLOAD(1, 2, words), HSTORE(0, 0, 0),
+                                 HLOAD(1, 1, 0)],
+            ("write", "keystore"): [HLOAD(0, 2, 0), KEYLOAD(owned, 2, words), HSTORE(0, 0, 0),
+                                    KEYSTORE(owned, 1, 0)],
+            ("write", "keyload"): [HLOAD(0, 2, 0), KEYLOAD(owned, 2, words), HSTORE(0, 0, 0),
+                                   KEYLOAD(line, 1, 0)],
+            ("read", "hstore"): [HLOAD(1, 2, 0), KEYLOAD(line, 0, 0), HSTORE(1, 1, 0)],
+            ("read", "hload"): [KEYLOAD(line, 0, 0), HLOAD(1, 1, 0)],
+            ("read", "keystore"): [HLOAD(0, 0, 0), KEYSTORE(owned, 1, 0)],
+            ("read", "keyload"): [HLOAD(0, 0, 0), KEYLOAD(line, 1, 0)],
+        }
+        job = scenario.job(log2n, programs[error, later], q=q, psi=keys.psi,
+                           buffer_bytes=2 * words)
+        for buffer in job.buffers:
+            scenario.place_words(buffer, scenario.residues(2 * n, q))
+        failing = job.buffers[0] + 32 * beat
+        scenario.error_range(failing, failing + 31, 2 + index % 2)
+        scenario.delay_range(job.buffers[0], job.buffers[0] + words - 1, delay)
+        scenario.delay_range(job.buffers[1], job.buffers[2] + 2 * words - 1, 2)
+        jobs.append(job)
+    scenario.submit(ring, jobs, cut_short=1)
+    scenario.wait(ring)

@@ -278,7 +278,7 @@ class Scenario:
         self.block.settle()
 
     def submit(self, ring, jobs, fate=None, partial=False, maybe=False, past_error=0,
-               error_first=False):
+               error_first=False, cut_short=0):
         """Queue jobs and ring the doorbell.
 
         With fate "abort" or "reset" the jobs must still be running when the
@@ -299,7 +299,12 @@ class Scenario:
         transfer is known to come back before any later instruction of the
         job can issue (for example because they wait for a long KLOAD ahead
         of the failing one). None of them runs, and the testbench fails a
-        burst to one of their host ranges issued after that response.
+        burst to one of their host ranges issued after that response. With
+        cut_short, that many host transfers after the failing one are known
+        to be issuing their bursts when its error response comes back. Their
+        host writes are expected as optional beats, and the testbench keeps
+        their host ranges and those of later instructions quiet as with
+        error_first.
         """
         if self.block.rings[ring].uncertain:
             raise AmbiguousTest(f"ring {ring} takes no jobs until it is enabled again")
@@ -316,12 +321,14 @@ class Scenario:
         self.block.maybe[ring] = maybe
         self.block.past_error[ring] = past_error
         self.block.error_first[ring] = error_first
+        self.block.cut_short[ring] = cut_short
         self.write(ring_register(ring, SQ_TAIL), self.submitted[ring] & 0xFFFF)
         self.block.fate[ring] = None
         self.block.partial[ring] = False
         self.block.maybe[ring] = False
         self.block.past_error[ring] = 0
         self.block.error_first[ring] = False
+        self.block.cut_short[ring] = 0
 
     def consume(self, ring, count):
         self.write(ring_register(ring, CQ_HEAD), count & 0xFFFF)

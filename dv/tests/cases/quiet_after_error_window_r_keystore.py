@@ -1,0 +1,13 @@
+"""A KEYSTORE issuing its bursts when a read beat of the transfer ahead fails offers no burst after it."""
+
+from apy_model import programs
+
+SEED = 546
+CORES = 1
+LANES = 2
+
+ALIGNMENTS = [(delay, 112 + beat) for delay in (115, 131) for beat in range(16)]
+
+
+def build(scenario):
+    programs.error_window(scenario, "read", "keystore", ALIGNMENTS)
