@@ -48,6 +48,7 @@ module apy_dma_wr
     input  logic       [BURST_SLOTS-1:0] issue_slot_aborting,
     input  logic       [      CORES-1:0] issue_land_avail,
     output logic       [BURST_SLOTS-1:0] wr_issue_free,
+    input  logic       [CMD_ENTRIES-1:0] cmd_entry_stopping,
     // command outcomes
     output logic                         wr_cmd_error_valid,
     output logic       [    ENTRY_W-1:0] wr_cmd_error_entry,
@@ -81,7 +82,10 @@ module apy_dma_wr
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [                     SLOT_W-1:0]                  gather_index;
   logic                                                          gather_key;
+  logic       [                BURST_SLOTS-1:0]                  key_slot;
   logic       [                BURST_SLOTS-1:0][    LOCAL_W-1:0] gather_addr_q;
+  logic       [                BURST_SLOTS-1:0][    LOCAL_W-1:0] gather_addr;
+  logic       [                BURST_SLOTS-1:0]                  alloc_q;
   logic       [                  MAX_CORES-1:0]                  land_avail_wide;
   logic       [                BURST_SLOTS-1:0][BURST_LEN_W-1:0] requested_q;
   logic       [                BURST_SLOTS-1:0][BURST_LEN_W-1:0] gathered_q;
@@ -132,6 +136,7 @@ module apy_dma_wr
   logic                                                          aw_pop;
   logic                                                          aw_send_pop;
   logic                                                          aw_skip;
+  logic                                                          aw_hold;
   logic                                                          w_skip;
   logic                                                          w_order_valid;
   logic       [                     SLOT_W-1:0]                  w_order_head;
@@ -156,14 +161,12 @@ module apy_dma_wr
   assign land_avail_wide = MAX_CORES'(issue_land_avail);
 
   for (genvar s = 0; s < BURST_SLOTS; s++) begin : g_ready
-    logic key;
-
-    assign key = (issue_slot_info[s].op == DMA_KEYSTORE);
+    assign key_slot[s] = (issue_slot_info[s].op == DMA_KEYSTORE);
     assign write_slot[s] = issue_slot_live[s] && issue_slot_info[s].write &&
         !issue_slot_info[s].ctl;
     assign gather_ready[s] = write_slot[s] && !issue_slot_aborted[s] &&
         (requested_q[s] < issue_slot_info[s].len) &&
-        (key || land_avail_wide[issue_slot_info[s].core]);
+        (key_slot[s] || land_avail_wide[issue_slot_info[s].core]);
   end
 
   apy_rr_arb #(
@@ -188,13 +191,13 @@ module apy_dma_wr
     wr_out_hdr.tag    = gather_index;
     wr_out_hdr.last   = 1'b1;
     if (gather_key) begin
-      wr_out_hdr.dst   = bank_node(gather_addr_q[gather_index][3:0]);
+      wr_out_hdr.dst   = bank_node(gather_addr[gather_index][3:0]);
       wr_out_hdr.ftype = FLIT_KEY_RD;
-      wr_out_hdr.addr  = gather_addr_q[gather_index];
+      wr_out_hdr.addr  = gather_addr[gather_index];
     end else begin
       wr_out_hdr.dst   = core_node(issue_slot_info[gather_index].core);
       wr_out_hdr.ftype = FLIT_SPAD_RD;
-      wr_out_hdr.addr  = gather_addr_q[gather_index];
+      wr_out_hdr.addr  = gather_addr[gather_index];
     end
   end
 
@@ -276,10 +279,19 @@ module apy_dma_wr
     assign fill = fill_valid_s1 && (fill_slot_s1 == SLOT_W'(s));
     assign b_hit = m_axi_bvalid && bready && (m_axi_bid == SLOT_W'(s));
 
-    // Next beat or key line to ask for
+    // Next beat or key line to ask for. The start is taken from the slot
+    // record in the cycle after allocation, to keep the issue choice off these
+    // registers, and a request in that cycle reads the record directly.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) alloc_q[s] <= 1'b0;
+      else alloc_q[s] <= alloc;
+    end
+
+    assign gather_addr[s] = alloc_q[s] ? issue_slot_info[s].local_addr : gather_addr_q[s];
+
     always_ff @(posedge clk) begin
-      if (alloc) gather_addr_q[s] <= issue_alloc_info.local_addr;
-      else if (request_sent) gather_addr_q[s] <= gather_addr_q[s] + 1'b1;
+      if (request_sent) gather_addr_q[s] <= gather_addr[s] + 1'b1;
+      else if (alloc_q[s]) gather_addr_q[s] <= issue_slot_info[s].local_addr;
     end
 
     // An aborted burst that never reached the AW queue is freed once its
@@ -309,7 +321,7 @@ module apy_dma_wr
         ctl_error_q[s] <= 1'b0;
       end else begin
         if (request_sent) begin
-          requested_q[s] <= requested_q[s] + (gather_key ? BURST_LEN_W'(2) : BURST_LEN_W'(1));
+          requested_q[s] <= requested_q[s] + (key_slot[s] ? BURST_LEN_W'(2) : BURST_LEN_W'(1));
         end
         if (fill) gathered_q[s] <= gathered_q[s] + 1'b1;
         if (fill_complete && (fill_slot_s1 == SLOT_W'(s))) aw_pushed_q[s] <= 1'b1;
@@ -346,10 +358,14 @@ module apy_dma_wr
   assign aw_skip = aw_head_valid && issue_slot_aborting[aw_head];
   assign aw_pop  = aw_send_pop || aw_skip;
 
+  // Held back in the cycle of an error response that stops its command, as on AR
+  assign aw_hold = cmd_entry_stopping[issue_slot_info[aw_head].entry] &&
+      !issue_slot_info[aw_head].ctl;
+
   apy_dma_axi_addr u_aw (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_valid    (aw_head_valid && !issue_slot_aborting[aw_head]),
+      .head_valid    (aw_head_valid && !issue_slot_aborting[aw_head] && !aw_hold),
       .head_slot     (aw_head),
       .head_host_beat(issue_slot_info[aw_head].host_beat),
       .head_len      (issue_slot_info[aw_head].len),
