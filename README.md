@@ -120,9 +120,10 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,442,356 cells (486,103 registers) besides the RAM
-macros. Every unit but the DMA meets the clock; the DMA misses it by 15 ps
-(known issues), and the target fails on it. Every reset pin is timed for
+(`make synth`) gives 2,443,212 cells (486,127 registers) besides the RAM
+macros. Every unit meets the clock, the DMA with the least to spare (19 ps,
+on the path from the sequencer's command queue through the DMA's acceptance),
+and the estimate of the whole is met with 54 ps to spare. Every reset pin is timed for
 recovery and removal from the copy of the reset synchronizer that drives it,
 with the copies' nets ideal, because each unit's layout buffers its own net
 and times it from its port. Only the synchronizer's own asynchronous input is
@@ -134,7 +135,7 @@ counts every instance of its unit.
 |---|---|---|---|---|---|
 | lane | 486,272 | +610 | 1,632 | +2,422 | +57 |
 | compute pipeline | 235,656 | +754 | 7,400 | +2,422 | +57 |
-| sequencer | 94,008 | +161 | 2,928 | +2,422 | +57 |
+| sequencer | 94,280 | +392 | 2,928 | +2,422 | +57 |
 | scratchpad | 26,824 | +1,009 | 64 | +2,422 | +57 |
 | twiddle store | 632,608 | +830 | 272 | +2,422 | +57 |
 | mover | 102,528 | +454 | 704 | +2,413 | +48 |
@@ -142,7 +143,7 @@ counts every instance of its unit.
 | core, rest | 9,165 | +1,357 | 648 | +2,422 | +57 |
 | network | 233,185 | +574 | 1,387 | +2,413 | +52 |
 | key memory | 383,747 | +267 | 33,560 | +2,420 | +48 |
-| DMA | 66,624 | -15 | 4,992 | +2,420 | +48 |
+| DMA | 67,199 | +19 | 5,016 | +2,386 | +75 |
 | dispatcher | 19,188 | +335 | 903 | +2,420 | +48 |
 | host registers | 6,493 | +809 | 1,351 | +2,420 | +48 |
 
@@ -152,22 +153,24 @@ cells where its size allows. All seventeen blocks route every net with no
 router violation, meet setup and hold at the slow (WC) and fast (BC) corners
 at 400 MHz with their reset pins timed, and are proved equal to their RTL.
 The figures of the three blocks' tables are from one `make pnr` of all 41
-blocks on the tree of this release. Slacks are in ps.
+blocks. The sequencer and the four DMA blocks of the engine changed after that
+run and were laid out again on the tree of this release (`make pnr-block`),
+with the Mask sequencer; every other block's RTL is the same as in that run. Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
 | host registers | CORES = 8, LANES = 4 | 6,409 | 1,176 | 90 | 1,346 | 43 |
-| sequencer | default | 11,621 | 664 | 58 | 1,376 | 24 |
+| sequencer | default | 11,620 | 626 | 56 | 1,363 | 24 |
 | scratchpad, 48 register-file macros | default | 3,841 | 915 | 57 | 1,238 | 40 |
 | mover, 5 register-file macros | default | 13,133 | 985 | 58 | 1,523 | 23 |
 | key port | default | 18,631 | 1,406 | 50 | 1,731 | 22 |
 | lane | default | 15,389 | 906 | 71 | 1,480 | 33 |
 | compute pipeline (lanes now in the core) | LANES = 1 | 12,116 | 1,454 | 56 | 1,776 | 24 |
 | twiddle store (laid out whole) | LANES = 1 | 44,139 | 1,181 | 77 | 1,640 | 34 |
-| DMA command queue | CORES = 8 | 8,508 | 497 | 78 | 1,019 | 38 |
-| DMA issue stage | CORES = 8 | 22,512 | 519 | 67 | 1,058 | 29 |
-| DMA read path, 8 register-file macros | CORES = 8 | 8,576 | 596 | 76 | 1,071 | 17 |
-| DMA write path, 8 register-file macros | CORES = 8 | 18,576 | 309 | 75 | 933 | 18 |
+| DMA command queue | CORES = 8 | 8,629 | 538 | 89 | 1,032 | 39 |
+| DMA issue stage | CORES = 8 | 22,189 | 528 | 60 | 1,053 | 26 |
+| DMA read path, 8 register-file macros | CORES = 8 | 8,635 | 578 | 83 | 1,056 | 18 |
+| DMA write path, 8 register-file macros | CORES = 8 | 19,256 | 388 | 67 | 965 | 15 |
 | DMA network port | CORES = 8 | 10,381 | 977 | 65 | 1,247 | 31 |
 | network request plane | as at CORES = 1 | 26,698 | 948 | 76 | 1,507 | 34 |
 | network response plane (laid out whole) | 17 inputs at any size | 86,558 | 575 | 80 | 1,336 | 37 |
@@ -183,17 +186,6 @@ every valid, ready, irq and AXI handshake output known (`make gate`).
 Each line names a gap and its reason. Tests that fail stay in the suite and
 are listed in `dv/known_failures.txt`.
 
-- `make synth` fails: the DMA misses 400 MHz by 15 ps in synthesis's timing
-  of the whole design, on a 35-level path from the issue stage's landing
-  state (`land_q`) through the burst choice into the write path's gather
-  address (`gather_addr_q`). Before a bus error stopped a job's later
-  commands in the DMA, the DMA met the clock by 67 ps. With that stop it
-  missed by 62 ps, on the path from the sequencer's command queue through
-  the DMA's acceptance, and taking the key ack count out of the command
-  table's allocation brought the miss down to the 15 ps left. Every DMA
-  block meets the clock in layout, by 308 ps or more at WC (table above),
-  against the port budgets. A unit's figure moves by up to about 100 ps from
-  one netlist to the next.
 - Two blocks are laid out whole past 40,000 cells (`make pnr`). The network's
   response plane has 17 inputs at any size (86,558 cells). The twiddle store
   is 44,139 cells at LANES = 1, because its two seed tables of exactly 4,096
@@ -241,16 +233,6 @@ are listed in `dv/known_failures.txt`.
 - The testbench's check that an aborted job's completion waits for its bursts
   is kept per ring, so `ctl_abort` arms it only in rounds where the aborted
   ring holds one job.
-- After an SLVERR or DECERR, a later instruction of the same job whose
-  command was already being split into bursts can still put one burst on AR
-  or AW after the error response (two after an error R beat): the burst that
-  had moved into the address register when the stop reached the burst
-  queues. Every later burst of it is dropped, and a write burst already
-  issued finishes with WSTRB zero. The interface specification says that no
-  later instruction issues after the error response, and
-  `quiet_after_error_split` checks it where the command waits in the
-  splitter, not in this window.
-
 ## Apiary-RNS
 
 Apiary-RNS is the RNS base-conversion and key-switching pipeline of the
@@ -578,7 +560,7 @@ boxes compared at their pins. Slacks are in ps.
 | control | default | 15,759 | 821 | 39 | 1,192 | 20 |
 | core, rest | LANES = 2, units as boxes | 1,789 | 1,168 | 56 | 1,339 | 31 |
 | host registers | CORES = 1, LANES = 2, Mask words | 5,757 | 1,271 | 85 | 1,390 | 35 |
-| sequencer | MASKED = 1 | 11,562 | 671 | 58 | 1,379 | 24 |
+| sequencer | MASKED = 1 | 11,561 | 645 | 58 | 1,368 | 26 |
 | compute pipeline | LANES = 2, SHARES = 2, LANE_STAGES = 11, LANE_LEAD = 4 | 23,078 | 1,433 | 52 | 1,758 | 24 |
 | target port, 15 register-file macros | RX_DEPTH = 272 | 13,541 | 518 | 53 | 1,319 | 25 |
 | twiddle store | LANES = 2, multipliers as boxes | 33,824 | 1,100 | 80 | 1,590 | 36 |
@@ -592,12 +574,17 @@ ready, irq and AXI handshake output known (`make gate-msk-test`,
 ### Known issues
 
 - A command that a half of the Mask DMA has already taken when its job's bus
-  error comes back still issues all its bursts. This happens behind a load
-  that fails in share 1, a failing store or a failing program fetch, and
-  when a second load walks while the first load's beats come back. The
-  specification says that no later instruction issues after the error
+  error comes back still issues all its bursts. This happens beside a load
+  that fails in share 1, behind a failing store or a failing program fetch.
+  The specification says that no later instruction issues after the error
   response. Commands still queued at the DMA's input are dropped with their
-  notices (`msk_bus_error_queued`), and the model refuses the other cases.
+  notices (`msk_bus_error_queued`). The tests `msk_bus_error_stop_share1`,
+  `msk_bus_error_stop_store` and `msk_bus_error_stop_program` fail on it and
+  are listed in `dv/known_failures.txt`. A mend that numbered the commands in
+  four bits and cut the later commands' walks was tried and withdrawn: a cut
+  walk could resume when an older command's error arrived later and moved the
+  failing number back, and the share-order proof (`msk/dma_share`, task
+  `asks`) did not close on it.
 - Stores run at about 0.8 beats a cycle (`msk_fig_store`): a write burst's
   beats are read from its share's scratchpad through the target port, whose
   few read entries bound the rate. No target is set for it.
