@@ -573,7 +573,8 @@ order. ``RREADY`` and ``BREADY`` are held high. A write burst's first beat is
 offered in the first or second cycle after its AW handshake, unless beats of
 earlier bursts still wait for ``WREADY``, and its other beats follow without
 gaps caused by the block. ``WSTRB`` is all ones, except for the bursts of an
-aborted job (below).
+aborted job and those of a later instruction that a bus error stopped
+(below).
 
 The block reads descriptors (two beats), programs (the program's beats,
 in order of use, possibly in several bursts), seeds (16 beats for every job),
@@ -603,6 +604,8 @@ Errors
    * - SLVERR or DECERR on a program, seed or buffer transfer
      - the transfer's other bursts complete on the bus, the job issues nothing
        more, drains and ends ``BUS_ERROR``. No later instruction issues after
+       the error response. Write bursts of later instructions that are
+       already on the bus finish with ``WSTRB`` zero on the beats sent after
        the error response. A store (``HSTORE``, ``KEYSTORE``) still issues
        every burst of its transfer, and only the beats in error are lost.
        Each line of a ``KEYLOAD`` that met the error is either written and
