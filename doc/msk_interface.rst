@@ -398,7 +398,8 @@ write bursts are outstanding, of which at most four are descriptor reads and
 at most four are completion writes. Every read is issued only into reserved
 space, so ``RREADY`` and ``BREADY`` are high outside reset. A write burst's
 beats follow its AW without gaps caused by the block, with ``WSTRB`` all
-ones, except for the bursts of a stopped job (below).
+ones, except for the bursts of a stopped job and those of a later instruction
+that a bus error stopped (below).
 
 The block reads descriptors (two beats), programs (the program's beats, in
 order of use), seeds (16 beats for every job) and ``HLOAD`` data, and writes
@@ -425,9 +426,12 @@ Errors
      - the instructions before it finish, ``ILLEGAL`` with its index
    * - SLVERR or DECERR on a program, seed or data transfer
      - as in the engine: the transfer's other bursts complete on the bus, the
-       job issues nothing more, drains and ends ``BUS_ERROR``; an
-       ``HSTORE`` still issues every burst of its transfer, and only the
-       beats in error are lost
+       job issues nothing more, drains and ends ``BUS_ERROR``. No later
+       instruction issues after the error response. Write bursts of later
+       instructions that are already on the bus finish with ``WSTRB`` zero and
+       ``WDATA`` zero on the beats sent after the error response. An
+       ``HSTORE`` still issues every burst of its transfer, both shares
+       included, and only the beats in error are lost
    * - SLVERR or DECERR on a descriptor read or completion write
      - as in the engine
    * - configuration write to an enabled or busy ring
