@@ -268,18 +268,116 @@ B response of a store burst of job j does, one cycle after the response. A
 job under abort reports nothing, and control transfers report their errors
 in their own responses only. The report carries no data, so it is public.
 
-The DMA also keeps a flag per ``job_id`` from the job's first error report
+The DMA also keeps a flag per ``job_id`` from the job's first error response
 until the seed read of the next job with that ``job_id``, which the sequencer
 queues only after the job has ended. A command of a flagged job that reaches
 the head of the queue with neither half taken is dropped. It goes to the
-write half as a request with no beats, which puts its notice, without the
-error, into the store notice FIFO once that FIFO is empty, so the sequencer
-still clears its scoreboard entry and takes the job's status and index from
-the failing command. A command whose share 0 has already gone belongs to the
-failing transfer or one ahead of it and goes on whole. An error in share 0 of
-a load always comes back before its share 1 is requested, so no command
-behind such a load puts a burst on the bus. A command taken before the error
-comes back (behind a failing share 1 or store, for example) still runs.
+write half as a request with no beats, which sends only its notice, without
+the error, so the sequencer still clears its scoreboard entry and takes the
+job's status and index from the failing command.
+
+A command that a half took before the error came back can also follow the
+failing one: a store taken by the write half while a load's share 1 walks, a
+load walking behind a failing store or program fetch, or share 1 of a command
+whose share 0 had gone. So the DMA cuts, in both halves, every command of the
+job that was taken after the failing one. A command is known by its
+``job_id`` and the index of its tag (0 for the program fetch, 1 to 5 for the
+sequencer's DMA entries). The sequencer keeps at most one program fetch and
+five DMA entries of a job in flight and reuses an index only after that
+command's notice has come back, and the DMA holds nothing of a command once
+its notice has left. So two commands of one job in the DMA never share an
+index, however long one of them takes. A running count would not do, because
+stores can finish many times over while one slow load waits, so the counts in
+flight have no bound. The order and the cuts are kept per ``job_id``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits per job
+     - Meaning
+   * - ``after_q``
+     - 6 x 6
+     - row i holds the commands taken after command i. When command k is
+       taken (its first half, or its drop) row k is cleared and bit k is set
+       in every other row. Only rows and bits of commands in the DMA are read
+   * - ``cut_q``
+     - 6
+     - command k is cut. The bit is written when command k is taken and is
+       otherwise only ever set
+
+An error response of command f of job j sets the cut bits in row f of
+``after_q``, and an error on the job's seed read sets all six. A command
+taken in the cycle of an error response of its job, or while the flag is set,
+is cut as it is taken. A cut therefore stays made for as long as its command
+is in the DMA, whatever comes back later. If a newer command fails first and
+an older one later, the older one's row holds the newer command and every
+command after it, so the second error only adds cuts. From then on the newer
+failing command is cut too, and only the older one's transfer goes on.
+
+The error responses are read where they arrive. The command of a B response
+is at the head of the B order. An R beat is registered before it is routed,
+so the route FIFO's head belongs to the beat in the R register, a cycle
+behind the bus. The read half therefore keeps a second FIFO of 16 entries,
+with the kind, ``job_id`` and index of every read burst, pushed with the
+route and popped as the last beat of a burst passes on the bus. Its head
+names the command of the beat on the bus.
+
+Let C be the cycle in which the error response is on the bus. R and B are
+always taken, so C is also the handshake. In cycle C no burst of that job
+moves from the read walk into the AR register or from the issue queue into
+the AW register, so none is offered from cycle C + 1. A burst already valid
+in cycle C stays on the bus, as AXI requires. The flag and the cut bits load
+at the end of cycle C and act from cycle C + 1, when the failing command and
+the commands ahead of it go on. The other job is never held, and the report
+on ``dma_core_bus_error`` keeps its timing.
+
+From cycle C + 1 the halves treat a cut command as follows:
+
+- A cut read walk starts no more bursts. If it owes its command's notice (a
+  program fetch, or share 1 or the zero fill of a load), it waits until every
+  read burst in flight has landed (route FIFO and R register empty), then
+  puts a bare notice with a landing credit of its own into its port's pending
+  flits, so the notice still follows its command's landed data. A share-0
+  walk just ends, and share 1, taken once share 0 has left the DMA as
+  always, ends at once in the same way.
+- A cut write walk starts no more bursts once its current burst has asked for
+  all its beats. If it owes the notice, it sends it through the store notice
+  FIFO once none of the job's bursts is left and that FIFO is empty.
+- An asked burst of a cut command at the head of the issue queue is cancelled
+  instead of issued, once all of its answers are in and W holds no beat, so
+  its answers are next in the answer FIFO. They are popped unsent and cleared
+  as usual. If the burst carries its command's notice, the notice is owed and
+  is sent once every issued burst of the job has its B.
+- The W register loads a beat with WSTRB and WDATA zero if its command is
+  cut, or if an error response of its job in the same cycle cuts it. The beat
+  loaded at the end of cycle C is the first offered after the response, so
+  every beat of a later command first offered from cycle C + 1 is zero. A
+  beat already offered keeps its value, and the failing command's beats keep
+  their data.
+- A cut command's notice carries no error, also where its own response had
+  one. A store's notice is checked as it is queued and a load's as it
+  leaves the pending flits.
+
+For example, take a job with ``HLOAD s2``, ``HLOAD s0`` and ``HSTORE s2``,
+all of two shares, at N = 1,024 and LANES = 2. The write half takes the store
+once the first load is done, while share 1 of the second load is still in
+flight. When a beat of that share comes back with SLVERR in cycle C, the
+store's next burst stays in the issue queue in cycle C. From cycle C + 1 its
+walk stops after the burst it is asking for, its asked bursts are cancelled
+at the head of the issue queue, and the beats of its bursts already issued
+leave with zero strobes and data. Its notice goes once their B responses are
+in, and the load's notice carries the error.
+
+The abort path is unchanged. An abort stops a cut walk like any other and
+drops an owed notice, and a cancelled burst's answers are still popped. No
+new path carries data: a cut walk issues a subset of its bursts in their
+order, and a cancelled burst's answers are popped while W is empty, so the
+share rules below still hold. The bus responses reach only short logic,
+which is the hold into the two address registers' load enables, the next
+state of the flag and the cut bits, and the W register's strobe select. The
+relation between the W head's command and the B or R head's is prepared from
+registers, so only the response's valid and error bit are late.
 
 Share order
 -----------
@@ -352,8 +450,10 @@ Checkers
      - AXI handshakes and burst shapes, no W gap inside a burst, FIFO and
        credit bounds, each job's work counts against the FIFOs, share order
        of loads and stores, the shadow tag (share, beat) of the R register,
-       the answer FIFO and the W register, and the tags of the beats and
-       asks taken by each target port
+       the answer FIFO and the W register, the tags of the beats and asks
+       taken by each target port, no AR or AW of a cut command or of a job in
+       its error response's cycle, zero W beats of cut commands, command
+       indices unique within a job and cuts that only grow
    * - ``apy_msk_ctrl_sva``
      - ``apy_msk_ctrl``
      - completions in fetch order, refused descriptors behind every live job
