@@ -4,7 +4,8 @@
 // load becomes two read requests, share 0 and then share 1 (or its zero fill),
 // and a two-share store two write requests. Landing credits of both target
 // ports are kept here, and an abort stops its job's walks and waits for that
-// job's own transfers to drain, whatever the other job is doing.
+// job's own transfers to drain, whatever the other job is doing. A bus error
+// cuts every command of its job taken after the failing one, in both halves.
 module apy_msk_dma
   import apy_pkg::*;
   import apy_msk_pkg::*;
@@ -85,6 +86,12 @@ module apy_msk_dma
   localparam int unsigned LAND_W = $clog2(MSK_LAND_DEPTH + 1);
   localparam int unsigned JOBS = 2;
 
+  // A command is known by its job_id and tag index: 0 for the program fetch
+  // and 1 to 5 for the sequencer's DMA entries. The sequencer reuses an index
+  // only after its notice, so no two commands of a job in the DMA share one.
+  localparam int unsigned CMDS = apy_seq_pkg::ENTRY_DMA_LAST + 1;
+  localparam int unsigned INDEX_W = apy_seq_pkg::TAG_INDEX_W;
+
   // Landing credits
   logic [SHARES-1:0][LAND_W-1:0] land_used_q;
   logic [SHARES-1:0][LAND_W-1:0] land_free;
@@ -110,6 +117,28 @@ module apy_msk_dma
   logic [JOBS-1:0] wr_job_error;
   logic [JOBS-1:0] bus_error_q;
   logic [JOBS-1:0] failed_q;
+
+  // Take order and cuts of each job's commands. Row i of after_q holds the
+  // commands taken after command i.
+  logic [JOBS-1:0][CMDS-1:0][CMDS-1:0] after_q;
+  logic [JOBS-1:0][CMDS-1:0] cut_q;
+  logic [JOBS-1:0] error_now;
+  logic [JOBS-1:0][CMDS-1:0] error_cuts;
+  logic cmd_first_take;
+  logic [INDEX_W-1:0] cmd_index;
+  logic rd_error_valid;
+  logic rd_error_job;
+  logic [INDEX_W-1:0] rd_error_index;
+  logic rd_error_all;
+  logic wr_error_valid;
+  logic wr_error_job;
+  logic [INDEX_W-1:0] wr_error_index;
+  logic w_head_valid;
+  logic w_head_job;
+  logic [INDEX_W-1:0] w_head_index;
+  logic w_head_after_b;
+  logic w_head_after_r;
+  logic w_cut_now;
 
   // Control transfers, one at a time
   logic ctl_busy_q;
@@ -206,6 +235,62 @@ module apy_msk_dma
 
   assign dma_core_bus_error = bus_error_q;
 
+  // Error responses of each job in this cycle, as they are on the bus
+  always_comb begin
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      error_now[j] = (rd_error_valid && (rd_error_job == 1'(j)))
+          || (wr_error_valid && (wr_error_job == 1'(j)));
+      error_cuts[j] = '0;
+      if (rd_error_valid && (rd_error_job == 1'(j))) begin
+        error_cuts[j] = rd_error_all ? '1 : after_q[j][rd_error_index];
+      end
+      if (wr_error_valid && (wr_error_job == 1'(j))) begin
+        error_cuts[j] = error_cuts[j] | after_q[j][wr_error_index];
+      end
+    end
+  end
+
+  // Take order. A command is taken with its first half, or as it is dropped.
+  assign cmd_first_take = cmd_take && !second_q;
+  assign cmd_index = core_dma_cmd.tag[INDEX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_q <= '0;
+    end else if (cmd_first_take) begin
+      for (int unsigned i = 0; i < CMDS; i++) begin
+        after_q[core_dma_cmd.job_id][i][cmd_index] <= 1'b1;
+      end
+      after_q[core_dma_cmd.job_id][cmd_index] <= '0;
+    end
+  end
+
+  // An error response cuts the commands taken after the failing one, and an
+  // error of the seed read cuts them all. A command taken in the cycle of an
+  // error of its job, or while its job is flagged, is cut as it is taken.
+  // Otherwise a cut is only ever added, so a newer command's error and then an
+  // older one's leave the cuts of the older.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      cut_q <= cut_q | error_cuts;
+      if (cmd_first_take) begin
+        cut_q[core_dma_cmd.job_id][cmd_index] <= failed_q[core_dma_cmd.job_id]
+            || error_now[core_dma_cmd.job_id];
+      end
+    end
+  end
+
+  // The W head's command against this cycle's error responses of its job. The
+  // relation comes from registers, so only the responses' valids are late.
+  assign w_head_after_b = (wr_error_job == w_head_job)
+      && after_q[w_head_job][wr_error_index][w_head_index];
+  assign w_head_after_r = (rd_error_job == w_head_job)
+      && (rd_error_all || after_q[w_head_job][rd_error_index][w_head_index]);
+  assign w_cut_now = w_head_valid && ((wr_error_valid && w_head_after_b)
+      || (rd_error_valid && w_head_after_r));
+
   // A job with a bus error keeps its flag until the seed read of the next job
   // with its job_id, which the sequencer queues only once the job has ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +298,7 @@ module apy_msk_dma
       failed_q <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
-        if (rd_job_error[j] || wr_job_error[j]) begin
+        if (error_now[j]) begin
           failed_q[j] <= 1'b1;
         end else if ((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))) begin
           failed_q[j] <= 1'b0;
@@ -233,8 +318,8 @@ module apy_msk_dma
   // A command that reaches the head of the queue after its job's bus error is
   // dropped. It goes to the write half with no beats, which sends only its
   // notice, without the error, so the sequencer takes the job's status and
-  // index from the failing command. A command whose share 0 has gone belongs
-  // to the failing transfer or an earlier one and goes on whole.
+  // index from the failing command. Share 1 of a command whose share 0 has
+  // gone still goes to its half, which ends it there if the command is cut.
   assign cmd_dropped = !second_q && failed_q[core_dma_cmd.job_id];
   assign cmd_is_read = (core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD}) && !cmd_dropped;
   assign cmd_is_write = (core_dma_cmd.op == DMA_HSTORE) || cmd_dropped;
@@ -355,7 +440,9 @@ module apy_msk_dma
   end
 
   apy_msk_dma_rd #(
-      .LAND_W(LAND_W)
+      .LAND_W (LAND_W),
+      .CMDS   (CMDS),
+      .INDEX_W(INDEX_W)
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -370,6 +457,12 @@ module apy_msk_dma
       .job_halt     (job_halt),
       .job_busy     (rd_job_busy),
       .job_error    (rd_job_error),
+      .job_hold     (error_now),
+      .cmd_cut      (cut_q),
+      .error_valid  (rd_error_valid),
+      .error_job    (rd_error_job),
+      .error_index  (rd_error_index),
+      .error_all    (rd_error_all),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -390,7 +483,10 @@ module apy_msk_dma
       .flit         (rd_flit)
   );
 
-  apy_msk_dma_wr u_wr (
+  apy_msk_dma_wr #(
+      .CMDS   (CMDS),
+      .INDEX_W(INDEX_W)
+  ) u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
       .req_valid     (wr_req_valid),
@@ -403,6 +499,15 @@ module apy_msk_dma
       .job_halt      (job_halt),
       .job_busy      (wr_job_busy),
       .job_error     (wr_job_error),
+      .job_hold      (error_now),
+      .cmd_cut       (cut_q),
+      .w_cut_now     (w_cut_now),
+      .error_valid   (wr_error_valid),
+      .error_job     (wr_error_job),
+      .error_index   (wr_error_index),
+      .w_head_valid  (w_head_valid),
+      .w_head_job    (w_head_job),
+      .w_head_index  (w_head_index),
       .m_axi_awid    (m_axi_awid),
       .m_axi_awaddr  (m_axi_awaddr),
       .m_axi_awlen   (m_axi_awlen),

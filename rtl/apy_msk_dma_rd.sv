@@ -6,53 +6,65 @@
 // head of the route FIFO and is registered once before it is routed. Share 1
 // of a load, or its zero fill, starts only once share 0 has left the DMA and
 // share 0's target port has popped every flit. Work in flight is counted per
-// job, so an abort of one job waits only for that job's bursts and flits.
+// job, so an abort of one job waits only for that job's bursts and flits. A
+// walk of a cut command starts no more bursts and, if it owes the notice,
+// sends it bare once every burst in flight has landed.
 module apy_msk_dma_rd
   import apy_pkg::*;
   import apy_msk_pkg::*;
 #(
-    parameter int unsigned LAND_W = 6
+    parameter int unsigned LAND_W  = 6,
+    parameter int unsigned CMDS    = 6,
+    parameter int unsigned INDEX_W = 3
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // one request at a time
-    input  logic                                   req_valid,
-    output logic                                   req_ready,
-    input  msk_read_req_t                          req,
+    input  logic                                    req_valid,
+    output logic                                    req_ready,
+    input  msk_read_req_t                           req,
     // landing credits of each target port
-    input  logic          [SHARES-1:0][LAND_W-1:0] land_free,
-    input  logic                                   share0_idle,
-    output logic          [SHARES-1:0][LAND_W-1:0] land_reserve,
-    output logic          [SHARES-1:0][       1:0] land_release,
+    input  logic          [ SHARES-1:0][LAND_W-1:0] land_free,
+    input  logic                                    share0_idle,
+    output logic          [ SHARES-1:0][LAND_W-1:0] land_reserve,
+    output logic          [ SHARES-1:0][       1:0] land_release,
     // jobs under abort, read work in flight and bus errors of each job
-    input  logic          [       1:0]             job_stop,
-    input  logic          [       1:0]             job_halt,
-    output logic          [       1:0]             job_busy,
-    output logic          [       1:0]             job_error,
+    input  logic          [        1:0]             job_stop,
+    input  logic          [        1:0]             job_halt,
+    output logic          [        1:0]             job_busy,
+    output logic          [        1:0]             job_error,
+    // bursts held in the cycle of a job's error response, and cut commands
+    input  logic          [        1:0]             job_hold,
+    input  logic          [        1:0][  CMDS-1:0] cmd_cut,
+    // command of an error response on R, in its own cycle
+    output logic                                    error_valid,
+    output logic                                    error_job,
+    output logic          [INDEX_W-1:0]             error_index,
+    output logic                                    error_all,
     // AXI4 read channels
-    output logic          [       3:0]             m_axi_arid,
-    output logic          [      63:0]             m_axi_araddr,
-    output logic          [       7:0]             m_axi_arlen,
-    output logic          [       2:0]             m_axi_arsize,
-    output logic          [       1:0]             m_axi_arburst,
-    output logic          [       3:0]             m_axi_arcache,
-    output logic          [       2:0]             m_axi_arprot,
-    output logic                                   m_axi_arvalid,
-    input  logic                                   m_axi_arready,
+    output logic          [        3:0]             m_axi_arid,
+    output logic          [       63:0]             m_axi_araddr,
+    output logic          [        7:0]             m_axi_arlen,
+    output logic          [        2:0]             m_axi_arsize,
+    output logic          [        1:0]             m_axi_arburst,
+    output logic          [        3:0]             m_axi_arcache,
+    output logic          [        2:0]             m_axi_arprot,
+    output logic                                    m_axi_arvalid,
+    input  logic                                    m_axi_arready,
     // R responses carry ID 0 only and are taken in every cycle
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [       3:0]             m_axi_rid,
-    input  logic          [       1:0]             m_axi_rresp,
+    input  logic          [        3:0]             m_axi_rid,
+    input  logic          [        1:0]             m_axi_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [     255:0]             m_axi_rdata,
-    input  logic                                   m_axi_rlast,
-    input  logic                                   m_axi_rvalid,
+    input  logic          [      255:0]             m_axi_rdata,
+    input  logic                                    m_axi_rlast,
+    input  logic                                    m_axi_rvalid,
     // control responses
-    output logic                                   ctl_rsp_valid,
-    output ctl_rsp_t                               ctl_rsp,
+    output logic                                    ctl_rsp_valid,
+    output ctl_rsp_t                                ctl_rsp,
     // flits of each target port, which never wait
-    output logic          [SHARES-1:0]             flit_valid,
-    output flit_t         [SHARES-1:0]             flit
+    output logic          [ SHARES-1:0]             flit_valid,
+    output flit_t         [ SHARES-1:0]             flit
 );
 
   import apy_dma_pkg::BURST_LEN_W;
@@ -77,7 +89,16 @@ module apy_msk_dma_rd
     logic                    first;
   } route_t;
 
-  // One flit waiting for its target port, with the notice that may follow it
+  // Command of a read burst, for the beats on the bus
+  typedef struct packed {
+    logic               cmd;
+    logic               seed;
+    logic               job_id;
+    logic [INDEX_W-1:0] index;
+  } bus_route_t;
+
+  // One flit waiting for its target port, with the notice that may follow it.
+  // A bare notice has type FLIT_NOTICE and no beat.
   typedef struct packed {
     flit_type_e              ftype;
     logic                    job_id;
@@ -105,6 +126,8 @@ module apy_msk_dma_rd
   logic                                                burst_fire;
   logic                                                zero_fire;
   logic                                                walk_stop;
+  logic                                                walk_cut;
+  logic                                                bare_fire;
   logic                                                ar_pop;
   logic                                                first_burst_q;
   logic          [    PAGE_BEAT_W:0]                   page_offset_sum;
@@ -119,6 +142,16 @@ module apy_msk_dma_rd
   route_t                                              route_head;
   logic                                                route_pop;
   logic          [ROUTE_COUNT_W-1:0]                   route_count;
+
+  // Commands of the bursts whose beats are still to come on the bus
+  bus_route_t                                          bus_route_push;
+  // Pushed with the route, which has the same depth
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                bus_route_ready;
+  logic          [ROUTE_COUNT_W-1:0]                   bus_route_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                bus_route_valid;
+  bus_route_t                                          bus_route_head;
 
   // R stage. The data register loads zero in every cycle without a beat, so
   // it never holds one share's beat as its next value after the other's.
@@ -136,9 +169,11 @@ module apy_msk_dma_rd
   // Pending flits
   logic          [       SHARES-1:0]                   pending_push;
   pending_t      [       SHARES-1:0]                   pending_push_data;
+  logic          [       SHARES-1:0]                   pending_push_ready;
+  logic          [       SHARES-1:0]                   pending_bare;
+  logic          [       SHARES-1:0]                   pending_cut;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [       SHARES-1:0]                   pending_push_ready;
   logic          [       SHARES-1:0][FLIT_COUNT_W-1:0] pending_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [       SHARES-1:0]                   pending_valid;
@@ -184,10 +219,21 @@ module apy_msk_dma_rd
   assign burst_room = burst_ctl || (land_free[current_q.share] >= burst_credits);
   assign walk_stop = current_valid_q && job_stop[current_q.job_id] && !burst_ctl;
 
+  // A cut walk issues nothing more. If it owes its command's notice it sends
+  // it bare once every burst in flight has landed, so the notice still
+  // follows the command's data. In the cycle of an error response the job's
+  // bursts are held, because an AR loaded then would be offered after it.
+  assign walk_cut = current_valid_q && (current_q.kind inside {READ_PROG, READ_LOAD, READ_ZERO})
+      && cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]];
+  assign bare_fire = walk_cut && !walk_stop && current_q.notice && (route_count == '0) && !r_valid_q
+      && (land_free[current_q.share] != '0) && pending_push_ready[current_q.share];
+
   // A zero fill lands one beat a cycle straight into share 1's pending flits
-  assign zero_fire = current_valid_q && !walk_stop && (current_q.kind == READ_ZERO) && burst_room;
-  assign burst_want = current_valid_q && !walk_stop && (current_q.kind != READ_ZERO) && burst_room
-      && route_push_ready && !host_beat_settle_q && (burst_ctl || !job_halt[current_q.job_id]);
+  assign zero_fire = current_valid_q && !walk_stop && !walk_cut && (current_q.kind == READ_ZERO)
+      && burst_room;
+  assign burst_want = current_valid_q && !walk_stop && !walk_cut && (current_q.kind != READ_ZERO)
+      && burst_room && route_push_ready && !host_beat_settle_q
+      && (burst_ctl || (!job_halt[current_q.job_id] && !job_hold[current_q.job_id]));
   assign burst_fire = burst_want && ar_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +241,8 @@ module apy_msk_dma_rd
       current_valid_q <= 1'b0;
     end else if (req_valid && req_ready) begin
       current_valid_q <= 1'b1;
-    end else if (walk_stop || ((burst_fire || zero_fire) && burst_last)) begin
+    end else if (walk_stop || bare_fire || (walk_cut && !current_q.notice)
+        || ((burst_fire || zero_fire) && burst_last)) begin
       current_valid_q <= 1'b0;
     end
   end
@@ -238,6 +285,7 @@ module apy_msk_dma_rd
   always_comb begin
     land_reserve = '0;
     if (burst_fire || zero_fire) land_reserve[current_q.share] = burst_ctl ? '0 : burst_credits;
+    if (bare_fire) land_reserve[current_q.share] = LAND_W'(1);
   end
 
   // The counter prepares its page step a cycle after each change, so a burst
@@ -306,6 +354,39 @@ module apy_msk_dma_rd
       .count     (route_count)
   );
 
+  // The same bursts' commands, popped as each burst's last beat is on the bus,
+  // so the head names the command of the beat on the bus. The route's head is
+  // a cycle behind, with the beat in the R register.
+  assign bus_route_push = '{
+          cmd: current_q.kind inside {READ_PROG, READ_LOAD},
+          seed: current_q.kind == READ_SEED,
+          job_id: current_q.job_id,
+          index: current_q.tag[INDEX_W-1:0]
+      };
+
+  apy_fifo #(
+      .WIDTH($bits(bus_route_t)),
+      .DEPTH(MSK_BURSTS)
+  ) u_bus_route (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(burst_fire),
+      .push_ready(bus_route_ready),
+      .push_data (bus_route_push),
+      .pop_valid (bus_route_valid),
+      .pop_ready (m_axi_rvalid && m_axi_rlast),
+      .pop_data  (bus_route_head),
+      .count     (bus_route_count)
+  );
+
+  // Error response of a program, seed or load burst on the bus. A seed's
+  // error cuts all of its job's commands.
+  assign error_valid = m_axi_rvalid && m_axi_rresp[1] && bus_route_valid
+      && (bus_route_head.cmd || bus_route_head.seed) && !job_stop[bus_route_head.job_id];
+  assign error_job = bus_route_head.job_id;
+  assign error_index = bus_route_head.index;
+  assign error_all = bus_route_head.seed;
+
   // R stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,6 +448,18 @@ module apy_msk_dma_rd
         pending_push_data[route_head.share] = r_pending;
       end
     end
+    if (bare_fire) begin
+      pending_push[current_q.share] = 1'b1;
+      pending_push_data[current_q.share] = pending_t'{
+          ftype: FLIT_NOTICE,
+          job_id: current_q.job_id,
+          tag: current_q.tag,
+          local_beat: '0,
+          data: '0,
+          notice: 1'b1,
+          error: 1'b0
+      };
+    end
     if (zero_fire) begin
       pending_push[1] = 1'b1;
       pending_push_data[1] = pending_t'{
@@ -397,15 +490,21 @@ module apy_msk_dma_rd
         .count     (pending_count[s])
     );
 
-    // A flit with a notice leaves in two cycles, the notice second
-    assign pending_pop[s] = pending_valid[s] && (!pending_head[s].notice || notice_phase_q[s]);
+    // A flit with a notice leaves in two cycles, the notice second, and a
+    // bare notice in one. A cut command's notice carries no error.
+    assign pending_bare[s] = (pending_head[s].ftype == FLIT_NOTICE);
+    assign pending_cut[s] = (pending_head[s].ftype != FLIT_SEED_WR)
+        && cmd_cut[pending_head[s].job_id][pending_head[s].tag[INDEX_W-1:0]];
+    assign pending_pop[s] = pending_valid[s]
+        && (!pending_head[s].notice || notice_phase_q[s] || pending_bare[s]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         notice_phase_q[s] <= 1'b0;
         flit_valid_q[s]   <= 1'b0;
       end else begin
-        notice_phase_q[s] <= pending_valid[s] && pending_head[s].notice && !notice_phase_q[s];
+        notice_phase_q[s] <= pending_valid[s] && pending_head[s].notice && !pending_bare[s]
+            && !notice_phase_q[s];
         flit_valid_q[s]   <= pending_valid[s];
       end
     end
@@ -418,9 +517,9 @@ module apy_msk_dma_rd
         flit_q[s].hdr.job_id <= pending_head[s].job_id;
         flit_q[s].hdr.tag    <= pending_head[s].tag;
         flit_q[s].hdr.last   <= 1'b1;
-        if (notice_phase_q[s]) begin
+        if (notice_phase_q[s] || pending_bare[s]) begin
           flit_q[s].hdr.ftype <= FLIT_NOTICE;
-          flit_q[s].data      <= BEAT_W'(pending_head[s].error);
+          flit_q[s].data      <= BEAT_W'(pending_head[s].error && !pending_cut[s]);
         end else begin
           flit_q[s].hdr.ftype <= pending_head[s].ftype;
           flit_q[s].hdr.addr  <= 16'(pending_head[s].local_beat);

@@ -7,58 +7,75 @@
 // has arrived, so W carries all of share 0 first. B returns in AW order on ID
 // 0, and a store's notice goes to share 0's port once its last burst is
 // answered. Work in flight is counted per job, so an abort of one job waits
-// only for that job's bursts and notices.
+// only for that job's bursts and notices. A cut command's walk stops between
+// bursts, its asked bursts are dropped at the head of the issue queue with
+// their answers, and its beats already issued go out with WSTRB zero.
 module apy_msk_dma_wr
   import apy_pkg::*;
   import apy_msk_pkg::*;
-(
-    input  logic                        clk,
-    input  logic                        rst_n,
+#(
+    parameter int unsigned CMDS    = 6,
+    parameter int unsigned INDEX_W = 3
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // one request at a time, with the data of a control write
-    input  logic                        req_valid,
-    output logic                        req_ready,
-    input  msk_write_req_t              req,
-    input  logic           [BEAT_W-1:0] req_data,
+    input  logic                                   req_valid,
+    output logic                                   req_ready,
+    input  msk_write_req_t                         req,
+    input  logic           [ BEAT_W-1:0]           req_data,
     // room for one flit in each target port
-    input  logic           [SHARES-1:0] land_room,
-    output logic           [SHARES-1:0] land_reserve,
+    input  logic           [ SHARES-1:0]           land_room,
+    output logic           [ SHARES-1:0]           land_reserve,
     // jobs under abort, write work in flight and bus errors of each job
-    input  logic           [       1:0] job_stop,
-    input  logic           [       1:0] job_halt,
-    output logic           [       1:0] job_busy,
-    output logic           [       1:0] job_error,
+    input  logic           [        1:0]           job_stop,
+    input  logic           [        1:0]           job_halt,
+    output logic           [        1:0]           job_busy,
+    output logic           [        1:0]           job_error,
+    // bursts held in the cycle of a job's error response, cut commands, and
+    // the W head's command cut by an error response of this cycle
+    input  logic           [        1:0]           job_hold,
+    input  logic           [        1:0][CMDS-1:0] cmd_cut,
+    input  logic                                   w_cut_now,
+    // command of an error response on B, and of the W head
+    output logic                                   error_valid,
+    output logic                                   error_job,
+    output logic           [INDEX_W-1:0]           error_index,
+    output logic                                   w_head_valid,
+    output logic                                   w_head_job,
+    output logic           [INDEX_W-1:0]           w_head_index,
     // AXI4 write channels
-    output logic           [       3:0] m_axi_awid,
-    output logic           [      63:0] m_axi_awaddr,
-    output logic           [       7:0] m_axi_awlen,
-    output logic           [       2:0] m_axi_awsize,
-    output logic           [       1:0] m_axi_awburst,
-    output logic           [       3:0] m_axi_awcache,
-    output logic           [       2:0] m_axi_awprot,
-    output logic                        m_axi_awvalid,
-    input  logic                        m_axi_awready,
-    output logic           [     255:0] m_axi_wdata,
-    output logic           [      31:0] m_axi_wstrb,
-    output logic                        m_axi_wlast,
-    output logic                        m_axi_wvalid,
-    input  logic                        m_axi_wready,
+    output logic           [        3:0]           m_axi_awid,
+    output logic           [       63:0]           m_axi_awaddr,
+    output logic           [        7:0]           m_axi_awlen,
+    output logic           [        2:0]           m_axi_awsize,
+    output logic           [        1:0]           m_axi_awburst,
+    output logic           [        3:0]           m_axi_awcache,
+    output logic           [        2:0]           m_axi_awprot,
+    output logic                                   m_axi_awvalid,
+    input  logic                                   m_axi_awready,
+    output logic           [      255:0]           m_axi_wdata,
+    output logic           [       31:0]           m_axi_wstrb,
+    output logic                                   m_axi_wlast,
+    output logic                                   m_axi_wvalid,
+    input  logic                                   m_axi_wready,
     // B responses carry ID 0 only and are taken in every cycle
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [       3:0] m_axi_bid,
-    input  logic           [       1:0] m_axi_bresp,
+    input  logic           [        3:0]           m_axi_bid,
+    input  logic           [        1:0]           m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        m_axi_bvalid,
+    input  logic                                   m_axi_bvalid,
     // control write answered
-    output logic                        ctl_done_valid,
-    output logic                        ctl_done_error,
+    output logic                                   ctl_done_valid,
+    output logic                                   ctl_done_error,
     // flits to each target port, behind the read half's
-    output logic           [SHARES-1:0] flit_valid,
-    output flit_t          [SHARES-1:0] flit,
-    input  logic           [SHARES-1:0] flit_ready,
+    output logic           [ SHARES-1:0]           flit_valid,
+    output flit_t          [ SHARES-1:0]           flit,
+    input  logic           [ SHARES-1:0]           flit_ready,
     // answers of each target port
-    input  logic           [SHARES-1:0] rsp_valid,
-    input  flit_t          [SHARES-1:0] rsp_flit,
-    output logic           [SHARES-1:0] rsp_credit
+    input  logic           [ SHARES-1:0]           rsp_valid,
+    input  flit_t          [ SHARES-1:0]           rsp_flit,
+    output logic           [ SHARES-1:0]           rsp_credit
 );
 
   import apy_dma_pkg::BURST_LEN_W;
@@ -80,6 +97,7 @@ module apy_msk_dma_wr
   typedef struct packed {
     logic                   ctl;
     logic                   job_id;
+    logic [INDEX_W-1:0]     index;
     logic [BURST_LEN_W-1:0] len;
   } w_burst_t;
 
@@ -119,6 +137,7 @@ module apy_msk_dma_wr
   logic                                        request_done;
   logic                                        burst_fire;
   logic                                        walk_stop;
+  logic                                        walk_quiet;
   logic                                        walk_empty;
   logic                                        empty_notice;
   logic                                        first_burst_q;
@@ -136,7 +155,20 @@ module apy_msk_dma_wr
   issue_t                                      issue_head;
   logic                                        issue_go;
   logic                                        aw_pop;
+  logic                                        issue_pop;
   logic           [             W_COUNT_W-1:0] unclaimed_q;
+
+  // Asked bursts of cut commands, dropped unissued, and a notice one of them
+  // carried
+  logic                                        issue_cut;
+  logic                                        cancel_fire;
+  logic           [           BURST_LEN_W-1:0] discard_left_q;
+  logic                                        discard_job_q;
+  logic                                        discard_pop;
+  logic                                        owed_valid_q;
+  logic                                        owed_job_q;
+  logic           [                       3:0] owed_tag_q;
+  logic                                        owed_send;
 
   // Burst orders
   w_burst_t                                    w_order_push;
@@ -194,6 +226,7 @@ module apy_msk_dma_wr
   // Work in flight of each job
   logic           [                  JOBS-1:0] job_walk;
   logic           [  JOBS-1:0][JOB_BURST_W-1:0] job_bursts_q;
+  logic           [  JOBS-1:0][JOB_BURST_W-1:0] job_issued_q;
   logic           [ JOBS-1:0][JOB_NOTICE_W-1:0] job_notices_q;
 
   // A store's half waits until every earlier ask is answered. So share 1 of a
@@ -222,17 +255,23 @@ module apy_msk_dma_wr
       && issue_ready && !host_beat_settle_q && (current_q.ctl || !job_halt[current_q.job_id]);
   assign burst_fire = burst_want;
 
-  // A request with no beats is a dropped command, which sends only its notice.
-  // It waits for an empty notice FIFO so that no B of a store finds it full.
-  assign walk_empty = current_valid_q && !current_q.ctl && (current_q.beats == '0)
-      && (ask_left_q == '0);
-  assign empty_notice = walk_empty && !walk_stop && !notice_push && !notice_valid;
+  // A request with no beats is a dropped command, and a cut command's walk
+  // starts no more bursts. Either sends only the notice it owes, once none of
+  // its job's bursts is left, so that the notice follows every B of the
+  // command. It also waits for an empty notice FIFO so that no B of a store
+  // finds it full.
+  assign walk_quiet = !current_q.ctl
+      && ((current_q.beats == '0) || cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]]);
+  assign walk_empty = current_valid_q && walk_quiet && (ask_left_q == '0);
+  assign empty_notice = walk_empty && !walk_stop && current_q.notice
+      && (job_bursts_q[current_q.job_id] == '0) && (discard_left_q == '0) && !owed_valid_q
+      && !notice_push && !notice_valid;
 
   // A request ends with its last ask, with its burst for a control write, or
-  // with its notice when it has no beats
+  // with its notice when it has no beats left
   assign request_done = (burst_fire && burst_last && current_q.ctl)
       || (ask_fire && (ask_left_q == BURST_LEN_W'(1)) && (current_q.beats == '0))
-      || empty_notice;
+      || empty_notice || (walk_empty && !walk_stop && !current_q.notice);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,6 +338,7 @@ module apy_msk_dma_wr
   // Burst records for W and B
   assign w_order_push.ctl = current_q.ctl;
   assign w_order_push.job_id = current_q.job_id;
+  assign w_order_push.index = current_q.tag[INDEX_W-1:0];
   assign w_order_push.len = burst_len;
   assign b_order_push.ctl = current_q.ctl;
   assign b_order_push.job_id = current_q.job_id;
@@ -353,10 +393,13 @@ module apy_msk_dma_wr
       .push_ready(issue_ready),
       .push_data (issue_push),
       .pop_valid (issue_valid),
-      .pop_ready (aw_pop),
+      .pop_ready (issue_pop),
       .pop_data  (issue_head),
       .count     (issue_count)
   );
+
+  assign issue_pop = aw_pop || cancel_fire;
+  assign issue_cut = !issue_head.w.ctl && cmd_cut[issue_head.b.job_id][issue_head.w.index];
 
   // Answers not yet claimed by an issued burst. Answers come in ask order, so
   // the head burst's answers are all in once enough are unclaimed.
@@ -365,12 +408,51 @@ module apy_msk_dma_wr
       unclaimed_q <= '0;
     end else begin
       unclaimed_q <= unclaimed_q + W_COUNT_W'(answer_push)
-          - ((aw_pop && !issue_head.w.ctl) ? W_COUNT_W'(issue_head.w.len) : '0);
+          - ((issue_pop && !issue_head.w.ctl) ? W_COUNT_W'(issue_head.w.len) : '0);
     end
   end
 
-  assign issue_go = issue_valid && w_order_ready && b_order_ready
-      && (issue_head.w.ctl || (unclaimed_q >= W_COUNT_W'(issue_head.w.len)));
+  // A job burst is held in the cycle of its job's error response, because an
+  // AW loaded then would be offered after it
+  assign issue_go = issue_valid && w_order_ready && b_order_ready && (discard_left_q == '0)
+      && (issue_head.w.ctl || ((unclaimed_q >= W_COUNT_W'(issue_head.w.len)) && !issue_cut
+      && !job_hold[issue_head.b.job_id]));
+
+  // A cut command's burst leaves unissued once W has sent every earlier beat,
+  // so its own answers are next in the FIFO and are popped unsent while W
+  // stays empty. A notice that it carries is owed until every issued burst of
+  // its job is answered.
+  assign cancel_fire = issue_valid && issue_cut && !w_order_valid && !w_valid_q
+      && (discard_left_q == '0) && (unclaimed_q >= W_COUNT_W'(issue_head.w.len))
+      && !(owed_valid_q && issue_head.b.last && issue_head.b.notice);
+  assign discard_pop = (discard_left_q != '0) && answer_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_left_q <= '0;
+      discard_job_q  <= 1'b0;
+      owed_valid_q   <= 1'b0;
+      owed_job_q     <= 1'b0;
+      owed_tag_q     <= '0;
+    end else begin
+      if (cancel_fire) begin
+        discard_left_q <= issue_head.w.len;
+        discard_job_q  <= issue_head.b.job_id;
+      end else if (discard_pop) begin
+        discard_left_q <= discard_left_q - 1'b1;
+      end
+      if (cancel_fire && issue_head.b.last && issue_head.b.notice) begin
+        owed_valid_q <= 1'b1;
+        owed_job_q   <= issue_head.b.job_id;
+        owed_tag_q   <= issue_head.b.tag;
+      end else if (owed_send || (owed_valid_q && job_stop[owed_job_q])) begin
+        owed_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign owed_send = owed_valid_q && !job_stop[owed_job_q] && (job_issued_q[owed_job_q] == '0)
+      && (discard_left_q == '0) && !notice_push && !notice_valid;
 
   // Address channel
   apy_dma_axi_addr u_aw (
@@ -503,8 +585,9 @@ module apy_msk_dma_wr
   // beats go out with WSTRB and WDATA zero.
   assign w_beat_ready = w_order_valid && (w_order_head.ctl ? ctl_data_valid_q : answer_valid);
   assign w_load = w_beat_ready && (!w_valid_q || m_axi_wready);
-  assign w_stop = !w_order_head.ctl && job_halt[w_order_head.job_id];
-  assign answer_pop = w_load && !w_order_head.ctl;
+  assign w_stop = !w_order_head.ctl && (job_halt[w_order_head.job_id]
+      || cmd_cut[w_order_head.job_id][w_order_head.index] || w_cut_now);
+  assign answer_pop = (w_load && !w_order_head.ctl) || discard_pop;
   assign w_order_pop = w_load && (w_beat_q == w_order_head.len - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -555,10 +638,23 @@ module apy_msk_dma_wr
   // A store's notice, unless its job has stopped, or a dropped command's
   assign notice_push = m_axi_bvalid && b_order_head.last && b_order_head.notice && !b_order_head.ctl
       && !job_stop[b_order_head.job_id];
-  assign notice_enqueue = notice_push || empty_notice;
-  assign notice_push_data.job_id = notice_push ? b_order_head.job_id : current_q.job_id;
-  assign notice_push_data.tag = notice_push ? b_order_head.tag : current_q.tag;
-  assign notice_push_data.error = notice_push && b_error;
+  assign notice_enqueue = notice_push || owed_send || empty_notice;
+
+  // A cut command's notice carries no error
+  always_comb begin
+    notice_push_data.job_id = current_q.job_id;
+    notice_push_data.tag = current_q.tag;
+    notice_push_data.error = 1'b0;
+    if (notice_push) begin
+      notice_push_data.job_id = b_order_head.job_id;
+      notice_push_data.tag = b_order_head.tag;
+      notice_push_data.error = b_error
+          && !cmd_cut[b_order_head.job_id][b_order_head.tag[INDEX_W-1:0]];
+    end else if (owed_send) begin
+      notice_push_data.job_id = owed_job_q;
+      notice_push_data.tag = owed_tag_q;
+    end
+  end
   assign notice_send = notice_valid && flit_ready[0] && land_room[0];
 
   apy_fifo #(
@@ -576,17 +672,24 @@ module apy_msk_dma_wr
       .count     (notice_count)
   );
 
-  // Work in flight of each job: the walk, its bursts until their B, and its
-  // notices until they are sent. A burst's asks are answered before its AW and
-  // its W beats leave before its B, so the burst count covers them.
+  // Work in flight of each job: the walk, its bursts until their B or their
+  // cancel, its notices until they are sent, an owed notice and a cancelled
+  // burst's answers. A burst's asks are answered before its AW and its W
+  // beats leave before its B, so the burst count covers them. The issued
+  // count is the part of it past AW.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_bursts_q  <= '0;
+      job_issued_q  <= '0;
       job_notices_q <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
         job_bursts_q[j] <= job_bursts_q[j]
             + JOB_BURST_W'(burst_fire && !current_q.ctl && (current_q.job_id == 1'(j)))
+            - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)))
+            - JOB_BURST_W'(cancel_fire && (issue_head.b.job_id == 1'(j)));
+        job_issued_q[j] <= job_issued_q[j]
+            + JOB_BURST_W'(aw_pop && !issue_head.w.ctl && (issue_head.b.job_id == 1'(j)))
             - JOB_BURST_W'(m_axi_bvalid && !b_order_head.ctl && (b_order_head.job_id == 1'(j)));
         job_notices_q[j] <= job_notices_q[j]
             + JOB_NOTICE_W'(notice_enqueue && (notice_push_data.job_id == 1'(j)))
@@ -598,7 +701,9 @@ module apy_msk_dma_wr
   always_comb begin
     for (int unsigned j = 0; j < JOBS; j++) begin
       job_walk[j] = current_valid_q && !current_q.ctl && (current_q.job_id == 1'(j));
-      job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0);
+      job_busy[j] = job_walk[j] || (job_bursts_q[j] != '0) || (job_notices_q[j] != '0)
+          || (owed_valid_q && (owed_job_q == 1'(j)))
+          || ((discard_left_q != '0) && (discard_job_q == 1'(j)));
     end
   end
 
@@ -610,5 +715,12 @@ module apy_msk_dma_wr
       job_error[b_order_head.job_id] = 1'b1;
     end
   end
+
+  assign error_valid = |job_error;
+  assign error_job = b_order_head.job_id;
+  assign error_index = b_order_head.tag[INDEX_W-1:0];
+  assign w_head_valid = w_order_valid && !w_order_head.ctl;
+  assign w_head_job = w_order_head.job_id;
+  assign w_head_index = w_order_head.index;
 
 endmodule
