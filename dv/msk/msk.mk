@@ -1,7 +1,7 @@
 # Apiary-Mask: unit testbenches in both simulators, and lint of the top and of
 # each unit. Included by the project Makefile after unit_run is defined.
 
-MSK_UNIT_TESTS := trivium reduce mask seed cross lane core_smoke
+MSK_UNIT_TESTS := trivium reduce mask seed cross lane core_smoke dma
 MSK_LINT_UNITS := apy_msk_trivium apy_msk_reduce apy_msk_seed apy_msk_mask apy_msk_mod_add \
   apy_msk_cross apy_msk_lane
 # Builds of the top and of the mask unit by LANES, the default first
