@@ -91,6 +91,7 @@ module apy_msk_dma
   // only after its notice, so no two commands of a job in the DMA share one.
   localparam int unsigned CMDS = apy_seq_pkg::ENTRY_DMA_LAST + 1;
   localparam int unsigned INDEX_W = apy_seq_pkg::TAG_INDEX_W;
+  localparam int unsigned INDEXES = 1 << INDEX_W;
 
   // Landing credits
   logic [SHARES-1:0][LAND_W-1:0] land_used_q;
@@ -122,10 +123,16 @@ module apy_msk_dma
   // commands taken after command i.
   logic [JOBS-1:0][CMDS-1:0][CMDS-1:0] after_q;
   logic [JOBS-1:0][CMDS-1:0] cut_q;
+  // Both read as zero for the indices of no command (the seed reads')
+  logic [JOBS-1:0][INDEXES-1:0][INDEXES-1:0] after_read;
+  logic [JOBS-1:0][INDEXES-1:0] cut_read;
+  logic cmd_index_valid;
   logic [JOBS-1:0] error_now;
   logic [JOBS-1:0][CMDS-1:0] error_cuts;
   logic cmd_first_take;
   logic [INDEX_W-1:0] cmd_index;
+  logic head_cut_q;
+  logic head_cut;
   logic rd_error_valid;
   logic rd_error_job;
   logic [INDEX_W-1:0] rd_error_index;
@@ -184,6 +191,7 @@ module apy_msk_dma
   flit_t [SHARES-1:0] wr_flit;
   logic [SHARES-1:0] wr_flit_ready;
   logic [SHARES-1:0] out_valid_q;
+  flit_t [SHARES-1:0] out_flit;
   flit_t [SHARES-1:0] out_flit_q;
 
   // Landing credits. The write half takes its one credit only while a whole
@@ -235,6 +243,15 @@ module apy_msk_dma
 
   assign dma_core_bus_error = bus_error_q;
 
+  always_comb begin
+    after_read = '0;
+    cut_read = '0;
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      cut_read[j][CMDS-1:0] = cut_q[j];
+      for (int unsigned i = 0; i < CMDS; i++) after_read[j][i][CMDS-1:0] = after_q[j][i];
+    end
+  end
+
   // Error responses of each job in this cycle, as they are on the bus
   always_comb begin
     for (int unsigned j = 0; j < JOBS; j++) begin
@@ -242,10 +259,10 @@ module apy_msk_dma
           || (wr_error_valid && (wr_error_job == 1'(j)));
       error_cuts[j] = '0;
       if (rd_error_valid && (rd_error_job == 1'(j))) begin
-        error_cuts[j] = rd_error_all ? '1 : after_q[j][rd_error_index];
+        error_cuts[j] = rd_error_all ? '1 : after_read[j][rd_error_index][CMDS-1:0];
       end
       if (wr_error_valid && (wr_error_job == 1'(j))) begin
-        error_cuts[j] = error_cuts[j] | after_q[j][wr_error_index];
+        error_cuts[j] = error_cuts[j] | after_read[j][wr_error_index][CMDS-1:0];
       end
     end
   end
@@ -253,11 +270,12 @@ module apy_msk_dma
   // Take order. A command is taken with its first half, or as it is dropped.
   assign cmd_first_take = cmd_take && !second_q;
   assign cmd_index = core_dma_cmd.tag[INDEX_W-1:0];
+  assign cmd_index_valid = (32'(cmd_index) < CMDS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       after_q <= '0;
-    end else if (cmd_first_take) begin
+    end else if (cmd_first_take && cmd_index_valid) begin
       for (int unsigned i = 0; i < CMDS; i++) begin
         after_q[core_dma_cmd.job_id][i][cmd_index] <= 1'b1;
       end
@@ -275,19 +293,28 @@ module apy_msk_dma
       cut_q <= '0;
     end else begin
       cut_q <= cut_q | error_cuts;
-      if (cmd_first_take) begin
+      if (cmd_first_take && cmd_index_valid) begin
         cut_q[core_dma_cmd.job_id][cmd_index] <= failed_q[core_dma_cmd.job_id]
             || error_now[core_dma_cmd.job_id];
       end
     end
   end
 
+  // A command whose share 0 has gone keeps its cut while it waits at the head,
+  // and its share 1 starts its walk cut
+  assign head_cut = second_q && (head_cut_q || cut_read[core_dma_cmd.job_id][cmd_index]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_cut_q <= 1'b0;
+    else head_cut_q <= head_cut && !(cmd_stopped || (cmd_take && cmd_last_half));
+  end
+
   // The W head's command against this cycle's error responses of its job. The
   // relation comes from registers, so only the responses' valids are late.
   assign w_head_after_b = (wr_error_job == w_head_job)
-      && after_q[w_head_job][wr_error_index][w_head_index];
+      && after_read[w_head_job][wr_error_index][w_head_index];
   assign w_head_after_r = (rd_error_job == w_head_job)
-      && (rd_error_all || after_q[w_head_job][rd_error_index][w_head_index]);
+      && (rd_error_all || after_read[w_head_job][rd_error_index][w_head_index]);
   assign w_cut_now = w_head_valid && ((wr_error_valid && w_head_after_b)
       || (rd_error_valid && w_head_after_r));
 
@@ -441,7 +468,6 @@ module apy_msk_dma
 
   apy_msk_dma_rd #(
       .LAND_W (LAND_W),
-      .CMDS   (CMDS),
       .INDEX_W(INDEX_W)
   ) u_rd (
       .clk          (clk),
@@ -458,7 +484,8 @@ module apy_msk_dma
       .job_busy     (rd_job_busy),
       .job_error    (rd_job_error),
       .job_hold     (error_now),
-      .cmd_cut      (cut_q),
+      .cmd_cut      (cut_read),
+      .req_cut      (head_cut),
       .error_valid  (rd_error_valid),
       .error_job    (rd_error_job),
       .error_index  (rd_error_index),
@@ -484,7 +511,6 @@ module apy_msk_dma
   );
 
   apy_msk_dma_wr #(
-      .CMDS   (CMDS),
       .INDEX_W(INDEX_W)
   ) u_wr (
       .clk           (clk),
@@ -500,7 +526,8 @@ module apy_msk_dma
       .job_busy      (wr_job_busy),
       .job_error     (wr_job_error),
       .job_hold      (error_now),
-      .cmd_cut       (cut_q),
+      .cmd_cut       (cut_read),
+      .req_cut       (head_cut),
       .w_cut_now     (w_cut_now),
       .error_valid   (wr_error_valid),
       .error_job     (wr_error_job),
@@ -536,20 +563,29 @@ module apy_msk_dma
   );
 
   // Target port registers, the read half first because R never waits. Each
-  // loads zero when no flit goes out.
+  // loads zero when no flit goes out, and a cut command's notice loses its
+  // error here, as late as it can.
   assign wr_flit_ready = ~rd_flit_valid;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SHARES; s++) begin
+      out_flit[s] = '0;
+      if (rd_flit_valid[s]) out_flit[s] = rd_flit[s];
+      else if (wr_flit_valid[s]) out_flit[s] = wr_flit[s];
+      if ((out_flit[s].hdr.ftype == FLIT_NOTICE)
+          && cut_read[out_flit[s].hdr.job_id][out_flit[s].hdr.tag[INDEX_W-1:0]]) begin
+        out_flit[s].data[0] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= '0;
       out_flit_q  <= '0;
     end else begin
-      for (int unsigned s = 0; s < SHARES; s++) begin
-        out_valid_q[s] <= rd_flit_valid[s] || wr_flit_valid[s];
-        out_flit_q[s]  <= '0;
-        if (rd_flit_valid[s]) out_flit_q[s] <= rd_flit[s];
-        else if (wr_flit_valid[s]) out_flit_q[s] <= wr_flit[s];
-      end
+      out_valid_q <= rd_flit_valid | wr_flit_valid;
+      out_flit_q  <= out_flit;
     end
   end
 

@@ -14,57 +14,57 @@ module apy_msk_dma_rd
   import apy_msk_pkg::*;
 #(
     parameter int unsigned LAND_W  = 6,
-    parameter int unsigned CMDS    = 6,
     parameter int unsigned INDEX_W = 3
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // one request at a time
-    input  logic                                    req_valid,
-    output logic                                    req_ready,
-    input  msk_read_req_t                           req,
+    input  logic                                          req_valid,
+    output logic                                          req_ready,
+    input  msk_read_req_t                                 req,
     // landing credits of each target port
-    input  logic          [ SHARES-1:0][LAND_W-1:0] land_free,
-    input  logic                                    share0_idle,
-    output logic          [ SHARES-1:0][LAND_W-1:0] land_reserve,
-    output logic          [ SHARES-1:0][       1:0] land_release,
+    input  logic          [ SHARES-1:0][      LAND_W-1:0] land_free,
+    input  logic                                          share0_idle,
+    output logic          [ SHARES-1:0][      LAND_W-1:0] land_reserve,
+    output logic          [ SHARES-1:0][             1:0] land_release,
     // jobs under abort, read work in flight and bus errors of each job
-    input  logic          [        1:0]             job_stop,
-    input  logic          [        1:0]             job_halt,
-    output logic          [        1:0]             job_busy,
-    output logic          [        1:0]             job_error,
+    input  logic          [        1:0]                   job_stop,
+    input  logic          [        1:0]                   job_halt,
+    output logic          [        1:0]                   job_busy,
+    output logic          [        1:0]                   job_error,
     // bursts held in the cycle of a job's error response, and cut commands
-    input  logic          [        1:0]             job_hold,
-    input  logic          [        1:0][  CMDS-1:0] cmd_cut,
+    input  logic          [        1:0]                   job_hold,
+    input  logic          [        1:0][(1<<INDEX_W)-1:0] cmd_cut,
+    input  logic                                          req_cut,
     // command of an error response on R, in its own cycle
-    output logic                                    error_valid,
-    output logic                                    error_job,
-    output logic          [INDEX_W-1:0]             error_index,
-    output logic                                    error_all,
+    output logic                                          error_valid,
+    output logic                                          error_job,
+    output logic          [INDEX_W-1:0]                   error_index,
+    output logic                                          error_all,
     // AXI4 read channels
-    output logic          [        3:0]             m_axi_arid,
-    output logic          [       63:0]             m_axi_araddr,
-    output logic          [        7:0]             m_axi_arlen,
-    output logic          [        2:0]             m_axi_arsize,
-    output logic          [        1:0]             m_axi_arburst,
-    output logic          [        3:0]             m_axi_arcache,
-    output logic          [        2:0]             m_axi_arprot,
-    output logic                                    m_axi_arvalid,
-    input  logic                                    m_axi_arready,
+    output logic          [        3:0]                   m_axi_arid,
+    output logic          [       63:0]                   m_axi_araddr,
+    output logic          [        7:0]                   m_axi_arlen,
+    output logic          [        2:0]                   m_axi_arsize,
+    output logic          [        1:0]                   m_axi_arburst,
+    output logic          [        3:0]                   m_axi_arcache,
+    output logic          [        2:0]                   m_axi_arprot,
+    output logic                                          m_axi_arvalid,
+    input  logic                                          m_axi_arready,
     // R responses carry ID 0 only and are taken in every cycle
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [        3:0]             m_axi_rid,
-    input  logic          [        1:0]             m_axi_rresp,
+    input  logic          [        3:0]                   m_axi_rid,
+    input  logic          [        1:0]                   m_axi_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [      255:0]             m_axi_rdata,
-    input  logic                                    m_axi_rlast,
-    input  logic                                    m_axi_rvalid,
+    input  logic          [      255:0]                   m_axi_rdata,
+    input  logic                                          m_axi_rlast,
+    input  logic                                          m_axi_rvalid,
     // control responses
-    output logic                                    ctl_rsp_valid,
-    output ctl_rsp_t                                ctl_rsp,
+    output logic                                          ctl_rsp_valid,
+    output ctl_rsp_t                                      ctl_rsp,
     // flits of each target port, which never wait
-    output logic          [ SHARES-1:0]             flit_valid,
-    output flit_t         [ SHARES-1:0]             flit
+    output logic          [ SHARES-1:0]                   flit_valid,
+    output flit_t         [ SHARES-1:0]                   flit
 );
 
   import apy_dma_pkg::BURST_LEN_W;
@@ -127,6 +127,7 @@ module apy_msk_dma_rd
   logic                                                zero_fire;
   logic                                                walk_stop;
   logic                                                walk_cut;
+  logic                                                walk_cut_q;
   logic                                                bare_fire;
   logic                                                ar_pop;
   logic                                                first_burst_q;
@@ -171,7 +172,6 @@ module apy_msk_dma_rd
   pending_t      [       SHARES-1:0]                   pending_push_data;
   logic          [       SHARES-1:0]                   pending_push_ready;
   logic          [       SHARES-1:0]                   pending_bare;
-  logic          [       SHARES-1:0]                   pending_cut;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [       SHARES-1:0][FLIT_COUNT_W-1:0] pending_count;
@@ -222,9 +222,11 @@ module apy_msk_dma_rd
   // A cut walk issues nothing more. If it owes its command's notice it sends
   // it bare once every burst in flight has landed, so the notice still
   // follows the command's data. In the cycle of an error response the job's
-  // bursts are held, because an AR loaded then would be offered after it.
+  // bursts are held, because an AR loaded then would be offered after it. The
+  // walk keeps its own cut until it ends, and share 1 of a cut command starts
+  // cut.
   assign walk_cut = current_valid_q && (current_q.kind inside {READ_PROG, READ_LOAD, READ_ZERO})
-      && cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]];
+      && (walk_cut_q || cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]]);
   assign bare_fire = walk_cut && !walk_stop && current_q.notice && (route_count == '0) && !r_valid_q
       && (land_free[current_q.share] != '0) && pending_push_ready[current_q.share];
 
@@ -235,6 +237,11 @@ module apy_msk_dma_rd
       && burst_room && route_push_ready && !host_beat_settle_q
       && (burst_ctl || (!job_halt[current_q.job_id] && !job_hold[current_q.job_id]));
   assign burst_fire = burst_want && ar_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_cut_q <= 1'b0;
+    else walk_cut_q <= (req_valid && req_ready) ? req_cut : walk_cut;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,10 +498,8 @@ module apy_msk_dma_rd
     );
 
     // A flit with a notice leaves in two cycles, the notice second, and a
-    // bare notice in one. A cut command's notice carries no error.
+    // bare notice in one
     assign pending_bare[s] = (pending_head[s].ftype == FLIT_NOTICE);
-    assign pending_cut[s] = (pending_head[s].ftype != FLIT_SEED_WR)
-        && cmd_cut[pending_head[s].job_id][pending_head[s].tag[INDEX_W-1:0]];
     assign pending_pop[s] = pending_valid[s]
         && (!pending_head[s].notice || notice_phase_q[s] || pending_bare[s]);
 
@@ -519,7 +524,7 @@ module apy_msk_dma_rd
         flit_q[s].hdr.last   <= 1'b1;
         if (notice_phase_q[s] || pending_bare[s]) begin
           flit_q[s].hdr.ftype <= FLIT_NOTICE;
-          flit_q[s].data      <= BEAT_W'(pending_head[s].error && !pending_cut[s]);
+          flit_q[s].data      <= BEAT_W'(pending_head[s].error);
         end else begin
           flit_q[s].hdr.ftype <= pending_head[s].ftype;
           flit_q[s].hdr.addr  <= 16'(pending_head[s].local_beat);

@@ -14,68 +14,68 @@ module apy_msk_dma_wr
   import apy_pkg::*;
   import apy_msk_pkg::*;
 #(
-    parameter int unsigned CMDS    = 6,
     parameter int unsigned INDEX_W = 3
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // one request at a time, with the data of a control write
-    input  logic                                   req_valid,
-    output logic                                   req_ready,
-    input  msk_write_req_t                         req,
-    input  logic           [ BEAT_W-1:0]           req_data,
+    input  logic                                           req_valid,
+    output logic                                           req_ready,
+    input  msk_write_req_t                                 req,
+    input  logic           [ BEAT_W-1:0]                   req_data,
     // room for one flit in each target port
-    input  logic           [ SHARES-1:0]           land_room,
-    output logic           [ SHARES-1:0]           land_reserve,
+    input  logic           [ SHARES-1:0]                   land_room,
+    output logic           [ SHARES-1:0]                   land_reserve,
     // jobs under abort, write work in flight and bus errors of each job
-    input  logic           [        1:0]           job_stop,
-    input  logic           [        1:0]           job_halt,
-    output logic           [        1:0]           job_busy,
-    output logic           [        1:0]           job_error,
+    input  logic           [        1:0]                   job_stop,
+    input  logic           [        1:0]                   job_halt,
+    output logic           [        1:0]                   job_busy,
+    output logic           [        1:0]                   job_error,
     // bursts held in the cycle of a job's error response, cut commands, and
     // the W head's command cut by an error response of this cycle
-    input  logic           [        1:0]           job_hold,
-    input  logic           [        1:0][CMDS-1:0] cmd_cut,
-    input  logic                                   w_cut_now,
+    input  logic           [        1:0]                   job_hold,
+    input  logic           [        1:0][(1<<INDEX_W)-1:0] cmd_cut,
+    input  logic                                           req_cut,
+    input  logic                                           w_cut_now,
     // command of an error response on B, and of the W head
-    output logic                                   error_valid,
-    output logic                                   error_job,
-    output logic           [INDEX_W-1:0]           error_index,
-    output logic                                   w_head_valid,
-    output logic                                   w_head_job,
-    output logic           [INDEX_W-1:0]           w_head_index,
+    output logic                                           error_valid,
+    output logic                                           error_job,
+    output logic           [INDEX_W-1:0]                   error_index,
+    output logic                                           w_head_valid,
+    output logic                                           w_head_job,
+    output logic           [INDEX_W-1:0]                   w_head_index,
     // AXI4 write channels
-    output logic           [        3:0]           m_axi_awid,
-    output logic           [       63:0]           m_axi_awaddr,
-    output logic           [        7:0]           m_axi_awlen,
-    output logic           [        2:0]           m_axi_awsize,
-    output logic           [        1:0]           m_axi_awburst,
-    output logic           [        3:0]           m_axi_awcache,
-    output logic           [        2:0]           m_axi_awprot,
-    output logic                                   m_axi_awvalid,
-    input  logic                                   m_axi_awready,
-    output logic           [      255:0]           m_axi_wdata,
-    output logic           [       31:0]           m_axi_wstrb,
-    output logic                                   m_axi_wlast,
-    output logic                                   m_axi_wvalid,
-    input  logic                                   m_axi_wready,
+    output logic           [        3:0]                   m_axi_awid,
+    output logic           [       63:0]                   m_axi_awaddr,
+    output logic           [        7:0]                   m_axi_awlen,
+    output logic           [        2:0]                   m_axi_awsize,
+    output logic           [        1:0]                   m_axi_awburst,
+    output logic           [        3:0]                   m_axi_awcache,
+    output logic           [        2:0]                   m_axi_awprot,
+    output logic                                           m_axi_awvalid,
+    input  logic                                           m_axi_awready,
+    output logic           [      255:0]                   m_axi_wdata,
+    output logic           [       31:0]                   m_axi_wstrb,
+    output logic                                           m_axi_wlast,
+    output logic                                           m_axi_wvalid,
+    input  logic                                           m_axi_wready,
     // B responses carry ID 0 only and are taken in every cycle
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [        3:0]           m_axi_bid,
-    input  logic           [        1:0]           m_axi_bresp,
+    input  logic           [        3:0]                   m_axi_bid,
+    input  logic           [        1:0]                   m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                   m_axi_bvalid,
+    input  logic                                           m_axi_bvalid,
     // control write answered
-    output logic                                   ctl_done_valid,
-    output logic                                   ctl_done_error,
+    output logic                                           ctl_done_valid,
+    output logic                                           ctl_done_error,
     // flits to each target port, behind the read half's
-    output logic           [ SHARES-1:0]           flit_valid,
-    output flit_t          [ SHARES-1:0]           flit,
-    input  logic           [ SHARES-1:0]           flit_ready,
+    output logic           [ SHARES-1:0]                   flit_valid,
+    output flit_t          [ SHARES-1:0]                   flit,
+    input  logic           [ SHARES-1:0]                   flit_ready,
     // answers of each target port
-    input  logic           [ SHARES-1:0]           rsp_valid,
-    input  flit_t          [ SHARES-1:0]           rsp_flit,
-    output logic           [ SHARES-1:0]           rsp_credit
+    input  logic           [ SHARES-1:0]                   rsp_valid,
+    input  flit_t          [ SHARES-1:0]                   rsp_flit,
+    output logic           [ SHARES-1:0]                   rsp_credit
 );
 
   import apy_dma_pkg::BURST_LEN_W;
@@ -137,6 +137,8 @@ module apy_msk_dma_wr
   logic                                        request_done;
   logic                                        burst_fire;
   logic                                        walk_stop;
+  logic                                        walk_cut;
+  logic                                        walk_cut_q;
   logic                                        walk_quiet;
   logic                                        walk_empty;
   logic                                        empty_notice;
@@ -259,13 +261,20 @@ module apy_msk_dma_wr
   // starts no more bursts. Either sends only the notice it owes, once none of
   // its job's bursts is left, so that the notice follows every B of the
   // command. It also waits for an empty notice FIFO so that no B of a store
-  // finds it full.
-  assign walk_quiet = !current_q.ctl
-      && ((current_q.beats == '0) || cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]]);
+  // finds it full. The walk keeps its own cut until it ends, and share 1 of a
+  // cut command starts cut.
+  assign walk_cut = current_valid_q && !current_q.ctl
+      && (walk_cut_q || cmd_cut[current_q.job_id][current_q.tag[INDEX_W-1:0]]);
+  assign walk_quiet = !current_q.ctl && ((current_q.beats == '0) || walk_cut);
   assign walk_empty = current_valid_q && walk_quiet && (ask_left_q == '0);
   assign empty_notice = walk_empty && !walk_stop && current_q.notice
       && (job_bursts_q[current_q.job_id] == '0) && (discard_left_q == '0) && !owed_valid_q
       && !notice_push && !notice_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_cut_q <= 1'b0;
+    else walk_cut_q <= (req_valid && req_ready) ? req_cut : walk_cut;
+  end
 
   // A request ends with its last ask, with its burst for a control write, or
   // with its notice when it has no beats left
@@ -640,7 +649,6 @@ module apy_msk_dma_wr
       && !job_stop[b_order_head.job_id];
   assign notice_enqueue = notice_push || owed_send || empty_notice;
 
-  // A cut command's notice carries no error
   always_comb begin
     notice_push_data.job_id = current_q.job_id;
     notice_push_data.tag = current_q.tag;
@@ -648,8 +656,7 @@ module apy_msk_dma_wr
     if (notice_push) begin
       notice_push_data.job_id = b_order_head.job_id;
       notice_push_data.tag = b_order_head.tag;
-      notice_push_data.error = b_error
-          && !cmd_cut[b_order_head.job_id][b_order_head.tag[INDEX_W-1:0]];
+      notice_push_data.error = b_error;
     end else if (owed_send) begin
       notice_push_data.job_id = owed_job_q;
       notice_push_data.tag = owed_tag_q;
