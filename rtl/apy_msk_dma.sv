@@ -118,6 +118,14 @@ module apy_msk_dma
   logic [JOBS-1:0] wr_job_error;
   logic [JOBS-1:0] bus_error_q;
   logic [JOBS-1:0] failed_q;
+  // Generation bit of each job_id's latest command or seed read, and that of
+  // the job whose error set the flag
+  logic [JOBS-1:0] generation_q;
+  logic [JOBS-1:0] failed_generation_q;
+  logic cmd_generation;
+  logic seed_generation;
+  logic cmd_flagged;
+  logic prog_error;
 
   // Take order and cuts of each job's commands. Row i of after_q holds the
   // commands taken after command i.
@@ -259,13 +267,19 @@ module apy_msk_dma
           || (wr_error_valid && (wr_error_job == 1'(j)));
       error_cuts[j] = '0;
       if (rd_error_valid && (rd_error_job == 1'(j))) begin
-        error_cuts[j] = rd_error_all ? '1 : after_read[j][rd_error_index][CMDS-1:0];
+        error_cuts[j] = after_read[j][rd_error_index][CMDS-1:0];
+        if (prog_error) error_cuts[j] = ~CMDS'(1);
+        if (rd_error_all) error_cuts[j] = '1;
       end
       if (wr_error_valid && (wr_error_job == 1'(j))) begin
         error_cuts[j] = error_cuts[j] | after_read[j][wr_error_index][CMDS-1:0];
       end
     end
   end
+
+  // An error of the program fetch cuts every other command of the job, since
+  // the instructions it brings follow all of them
+  assign prog_error = (rd_error_index == apy_seq_pkg::TAG_PROG);
 
   // Take order. A command is taken with its first half, or as it is dropped.
   assign cmd_first_take = cmd_take && !second_q;
@@ -294,8 +308,7 @@ module apy_msk_dma
     end else begin
       cut_q <= cut_q | error_cuts;
       if (cmd_first_take && cmd_index_valid) begin
-        cut_q[core_dma_cmd.job_id][cmd_index] <= failed_q[core_dma_cmd.job_id]
-            || error_now[core_dma_cmd.job_id];
+        cut_q[core_dma_cmd.job_id][cmd_index] <= cmd_flagged || error_now[core_dma_cmd.job_id];
       end
     end
   end
@@ -314,20 +327,42 @@ module apy_msk_dma
   assign w_head_after_b = (wr_error_job == w_head_job)
       && after_read[w_head_job][wr_error_index][w_head_index];
   assign w_head_after_r = (rd_error_job == w_head_job)
-      && (rd_error_all || after_read[w_head_job][rd_error_index][w_head_index]);
+      && (rd_error_all || prog_error || after_read[w_head_job][rd_error_index][w_head_index]);
   assign w_cut_now = w_head_valid && ((wr_error_valid && w_head_after_b)
       || (rd_error_valid && w_head_after_r));
 
-  // A job with a bus error keeps its flag until the seed read of the next job
-  // with its job_id, which the sequencer queues only once the job has ended
+  // A job with a bus error keeps its flag until a command or seed read of the
+  // next job with its job_id is taken. The flag holds only for commands of the
+  // failed job's generation, because the next job's program fetch can reach
+  // the head before its own seed read is served. Two jobs of one job_id are
+  // never in the DMA together, so the job_id's latest take names the
+  // generation of the job whose error comes back.
+  assign cmd_generation = core_dma_cmd.tag[INDEX_W];
+  assign seed_generation = core_dma_seed.tag[INDEX_W];
+  assign cmd_flagged = failed_q[core_dma_cmd.job_id]
+      && (failed_generation_q[core_dma_cmd.job_id] == cmd_generation);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed_q <= '0;
+      generation_q <= '0;
+    end else begin
+      if (cmd_first_take) generation_q[core_dma_cmd.job_id] <= cmd_generation;
+      if (seed_take || seed_stopped) generation_q[core_dma_seed.job_id] <= seed_generation;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q            <= '0;
+      failed_generation_q <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
         if (error_now[j]) begin
-          failed_q[j] <= 1'b1;
-        end else if ((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))) begin
+          failed_q[j]            <= 1'b1;
+          failed_generation_q[j] <= generation_q[j];
+        end else if (((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))
+            && (seed_generation != failed_generation_q[j]))
+            || (cmd_first_take && (core_dma_cmd.job_id == 1'(j)) && !cmd_flagged)) begin
           failed_q[j] <= 1'b0;
         end
       end
@@ -347,7 +382,7 @@ module apy_msk_dma
   // notice, without the error, so the sequencer takes the job's status and
   // index from the failing command. Share 1 of a command whose share 0 has
   // gone still goes to its half, which ends it there if the command is cut.
-  assign cmd_dropped = !second_q && failed_q[core_dma_cmd.job_id];
+  assign cmd_dropped = !second_q && cmd_flagged;
   assign cmd_is_read = (core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD}) && !cmd_dropped;
   assign cmd_is_write = (core_dma_cmd.op == DMA_HSTORE) || cmd_dropped;
   assign cmd_last_half = second_q || (core_dma_cmd.op == DMA_PROG)
