@@ -348,7 +348,9 @@ The block does not check q', f or the seeds.
    * - 3
      - ``BUS_ERROR``
      - a host transfer of the job got SLVERR or DECERR; the instruction index
-       names the instruction, or is 0 for a program or seed transfer
+       names the instruction, or is 0 for a program or seed transfer. Where
+       transfers of several instructions fail, it names one of them, and
+       which one depends on when their responses return
    * - 4
      - ``ABORTED``
      - the ring was aborted before the job ended
@@ -604,7 +606,8 @@ Errors
    * - SLVERR or DECERR on a program, seed or buffer transfer
      - the transfer's other bursts complete on the bus, the job issues nothing
        more, drains and ends ``BUS_ERROR``. No later instruction issues after
-       the error response. Write bursts of later instructions that are
+       the error response, though an address it offered in the response's
+       cycle stays offered until it is taken, as AXI requires. Write bursts of later instructions that are
        already on the bus finish with ``WSTRB`` zero on the beats sent after
        the error response. A store (``HSTORE``, ``KEYSTORE``) still issues
        every burst of its transfer, and only the beats in error are lost.

@@ -427,11 +427,13 @@ Errors
    * - SLVERR or DECERR on a program, seed or data transfer
      - as in the engine: the transfer's other bursts complete on the bus, the
        job issues nothing more, drains and ends ``BUS_ERROR``. No later
-       instruction issues after the error response. Write bursts of later
-       instructions that are already on the bus finish with ``WSTRB`` zero and
-       ``WDATA`` zero on the beats sent after the error response. An
-       ``HSTORE`` still issues every burst of its transfer, both shares
-       included, and only the beats in error are lost
+       instruction issues after the error response, though an address it
+       offered in the response's cycle stays offered until it is taken, as
+       AXI requires. Write bursts of later instructions that are already on
+       the bus finish with ``WSTRB`` zero and ``WDATA`` zero on the beats sent
+       after the error response. An ``HSTORE`` still issues every burst of
+       its transfer, both shares included, and only the beats in error are
+       lost, unless the error of an earlier instruction stops it
    * - SLVERR or DECERR on a descriptor read or completion write
      - as in the engine
    * - configuration write to an enabled or busy ring
