@@ -1,15 +1,15 @@
 Layout
 ======
 
-The engine's default build is about 2.1 million cells besides its RAM
-macros, far more than one layout run can take, so we lay the design out block
-by block. Every
-block uses the same flow configuration (``syn/config.mk``) and the same
-constraints (``syn/apy.sdc``) on ASAP7, one clock at 400 MHz, timed at the
-slow (WC) and fast (BC) corners. A block stays at or under 40,000 cells as
-synthesis counts them. A block that is larger at the default size is built at
-the smallest shipped CORES or LANES, or else as its own units. The list and
-the parameters are kept in ``syn/blocks.mk``.
+The engine's default build is 2,443,212 cells besides its RAM macros
+(``make synth``), far more than one layout run can take, so we lay the design
+out block by block. Every block uses the same flow configuration
+(``syn/config.mk``) and the same constraints (``syn/apy.sdc``) on ASAP7, one
+clock at 400 MHz, timed at the slow (WC) and fast (BC) corners. A block
+stays at or under 40,000 cells as synthesis counts them. A block that is
+larger at the default size is built at the smallest shipped CORES or LANES,
+or else as its own units. The list and the parameters are kept in
+``syn/blocks.mk``.
 
 ``make pnr`` takes every block in turn through synthesis, placement, clock
 tree, routing and the final report, and proves each routed netlist equal to
@@ -29,95 +29,79 @@ Blocks
    * - block
      - top module
      - parameters
-     - synthesis cells
    * - host registers
      - ``apy_host_regs``
      - CORES = 8, LANES = 4
-     - 6,409
    * - sequencer
      - ``apy_seq``
      - default
-     - 11,621
    * - scratchpad, 48 register-file macros
      - ``apy_spad``
      - default
-     - 3,841
    * - mover, 5 register-file macros
      - ``apy_mover``
      - default
-     - 13,133
    * - key port
      - ``apy_keyport``
      - default
-     - 18,631
    * - lane
      - ``apy_lane``
      - default
-     - 15,389
    * - dispatcher
      - ``apy_dispatch``
      - CORES = 8
-     - 19,752
    * - key bank, 2 RAM macros
      - ``apy_keymem_bank``
      - default
-     - 23,346
    * - compute pipeline and address generators
      - ``apy_exec``
      - LANES = 1
-     - 12,116
    * - twiddle store
      - ``apy_twiddle``
      - LANES = 1
-     - 44,139
    * - DMA command queue
      - ``apy_dma_cmd``
      - CORES = 8
-     - 8,508
    * - DMA issue stage
      - ``apy_dma_issue``
      - CORES = 8
-     - 22,512
    * - DMA read path
      - ``apy_dma_rd``
      - CORES = 8
-     - 8,576
    * - DMA write path
      - ``apy_dma_wr``
      - CORES = 8
-     - 18,576
    * - DMA network port
      - ``apy_dma_out``
      - CORES = 8
-     - 10,381
    * - network request plane
      - ``apy_noc_plane``
      - as in ``apy_noc`` at CORES = 1 (2 inputs, 17 outputs)
-     - 26,698
    * - network response plane
      - ``apy_noc_plane``
      - as in ``apy_noc`` at CORES = 1 (17 inputs, 2 outputs)
-     - 86,558
 
-The whole DMA is 48,316 cells even at CORES = 1, so its five units are laid
-out alone at the default eight cores. The network is 109,015 cells at
-CORES = 1, and its request plane is laid out alone at that size. The compute
+The whole DMA is 51,746 cells even at CORES = 1 (``make synth-unit
+UNIT=apy_dma UNIT_PARAMS="CORES 1"``), so its five units are laid out alone at
+the default eight cores. The network is 110,001 cells at CORES = 1 (the same
+with ``UNIT=apy_noc``), and its request plane is laid out alone at that size.
+The compute
 pipeline is laid out at LANES = 1, its smallest build, which the Mask block
 ships; the engine's builds have two lanes or more.
 
 The twiddle store keeps its two seed tables in flops and holds one multiplier
 per lane. Each table is exactly 4,096 bits, the RAM wrapper's threshold, so
-it stays in flops. At LANES = 1, the bring-up size, the store is still 44,139
-cells (55,948 at LANES = 2), because the seed tables hold most of its 10,361
-registers.
+it stays in flops. At LANES = 1, the bring-up size, the store is still
+44,019 cells, 10,361 of them registers (``make synth-unit UNIT=apy_twiddle
+UNIT_PARAMS="LANES 1"``), and the two tables hold 8,192 of those registers.
 
 Two blocks are therefore laid out whole past 40,000 cells. The response plane
 has an input for every key bank and core, so it has 17 inputs at any size,
 and its crossbar is logic of the plane itself, with no smaller unit to lay
 out alone. The twiddle store is laid out at LANES = 1, its smallest size.
-``PNR_WHOLE`` in ``syn/blocks.mk`` names both (and the RNS control unit and
-DMA laid out together, below), and the table reports them as "pass, whole"
-when they meet every other check.
+``PNR_WHOLE`` in ``syn/blocks.mk`` names both (and the two blocks that
+time paths between units of Apiary-RNS and Apiary-Mask, below), and the
+table reports them as "pass, whole" when they meet every other check.
 
 How a block is laid out
 -----------------------
@@ -163,8 +147,9 @@ its copy of the synchronizer's last flop. ``make synth`` runs the same hook
 after synthesis.
 
 Every input carries a minimum delay of 20 ps against the ideal clock, while
-the clock tree reaches the registers some 250 to 300 ps late. Each input path
-therefore needs that much delay in hold buffers. The flow's own hold repair
+the clock tree reaches the registers a hundred ps or more later, depending
+on the block's size (*Results*). Each input path therefore needs that much
+delay in hold buffers. The flow's own hold repair
 stops at a fifth of the cell count, which the scratchpad passes on its macro
 pins, so the second hook repairs the rest. The port budgets stay as the
 constraints give them.
@@ -231,18 +216,67 @@ up the target:
 Results
 -------
 
-The three tables of this document are the output of one ``make pnr`` of
-all 41 blocks on the tree of this commit, with slacks in ps. The blocks were
-laid out in three streams of ``make pnr-block`` side by side, each flow on
-three threads, on a machine shared with other jobs, and ``make pnr-table``
-printed the table. The routed cells column counts the routed block without
-fill, taps and macros, hold buffers included. The layout column is the time
-of the flow alone in minutes, without synthesis and the proof.
+Every measured figure of this document comes from one of the runs below,
+made on two commits. Between them the RTL changed in six files only: the
+sequencer (``apy_seq.sv``) and the engine's DMA (``apy_dma.sv``,
+``apy_dma_cmd.sv``, ``apy_dma_issue.sv``, ``apy_dma_rd.sv`` and
+``apy_dma_wr.sv``). The layout's configuration, constraints, hooks and make
+targets did not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - figures
+   * - ``make pnr`` of all 41 blocks
+     - 443be53
+     - the layout rows marked 443be53
+   * - ``make pnr-block`` of every block of ``make pnr`` whose sources
+       changed, one at a time: ``apy_seq``, ``apy_dma_cmd``,
+       ``apy_dma_issue``, ``apy_dma_rd``, ``apy_dma_wr`` and ``apy_msk_seq``
+     - a04c58c
+     - the layout rows marked a04c58c
+   * - ``make pnr-block`` of ``apy_rns_ctrl_dma`` and of ``apy_msk_seq_dma``
+     - a04c58c
+     - the paths between units of Apiary-RNS and Apiary-Mask
+   * - ``make synth``, ``make synth-rns`` and ``make synth-msk``
+     - a04c58c
+     - the size of each block and of its units
+   * - ``make synth-unit`` of ``apy_dma`` and ``apy_noc`` at CORES = 1 and
+       of ``apy_twiddle`` at LANES = 1
+     - a04c58c
+     - the sizes given under *Blocks*
+   * - the synthesis and box cut of ``make pnr-block``, without the
+       layout, for ``apy_rns_mac``, ``apy_msk_core``, ``apy_msk_dma`` and
+       the response plane
+     - a04c58c
+     - the port bits of these blocks
+   * - the six targets of ``make gate``
+     - a04c58c
+     - the gate-level results
+
+A block of ``make pnr`` that was not laid out again keeps its figures of
+443be53, because no source that it reads changed. ``git diff 443be53
+a04c58c`` over the files of ``rtl/apy.f``, ``rtl/rns.f`` and ``rtl/msk.f``
+shows the six files above and no other, and none of these blocks
+instantiates any of the six. The Mask core (``apy_msk_core``) holds the
+sequencer as a box, and the sequencer's ports did not change.
+
+The run of 443be53 laid the blocks out in three streams of
+``make pnr-block`` side by side, each flow on three threads, on a machine
+shared with other jobs, and ``make pnr-table`` printed its table. The runs of
+a04c58c laid out one block at a time, each flow on three threads, and
+``make pnr-table`` printed the rows of the blocks they laid out. Slacks are
+in ps. The routed cells column counts the routed block without fill, taps
+and macros, hold buffers included. The layout column is the time of the flow
+alone in minutes, without synthesis and the proof.
 
 .. list-table::
    :header-rows: 1
 
    * - block
+     - commit
      - synthesis cells
      - routed cells
      - setup WC
@@ -255,6 +289,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - layout min
      - result
    * - ``apy_host_regs``
+     - 443be53
      - 6,409
      - 9,345
      - 1176.2
@@ -267,18 +302,20 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.3
      - pass
    * - ``apy_seq``
-     - 11,621
-     - 17,160
-     - 664.4
-     - 57.6
-     - 1376.1
-     - 23.9
+     - a04c58c
+     - 11,620
+     - 17,543
+     - 625.8
+     - 55.8
+     - 1362.7
+     - 24.2
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.6
      - pass
    * - ``apy_spad``
+     - 443be53
      - 3,841
      - 22,161
      - 914.9
@@ -291,6 +328,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 3.1
      - pass
    * - ``apy_mover``
+     - 443be53
      - 13,133
      - 23,549
      - 985.0
@@ -303,6 +341,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.9
      - pass
    * - ``apy_keyport``
+     - 443be53
      - 18,631
      - 25,273
      - 1405.6
@@ -315,6 +354,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.3
      - pass
    * - ``apy_lane``
+     - 443be53
      - 15,389
      - 16,543
      - 905.7
@@ -327,6 +367,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.3
      - pass
    * - ``apy_exec``
+     - 443be53
      - 12,116
      - 16,303
      - 1454.1
@@ -339,6 +380,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.4
      - pass
    * - ``apy_twiddle``
+     - 443be53
      - 44,139
      - 50,361
      - 1180.6
@@ -351,54 +393,59 @@ of the flow alone in minutes, without synthesis and the proof.
      - 2.5
      - pass, whole
    * - ``apy_dma_cmd``
-     - 8,508
-     - 11,748
-     - 497.1
-     - 77.9
-     - 1018.8
-     - 38.4
+     - a04c58c
+     - 8,629
+     - 11,806
+     - 537.9
+     - 88.9
+     - 1032.4
+     - 39.0
+     - 0
+     - 0
+     - equal
+     - 1.8
+     - pass
+   * - ``apy_dma_issue``
+     - a04c58c
+     - 22,189
+     - 30,876
+     - 527.5
+     - 60.2
+     - 1052.9
+     - 25.8
      - 0
      - 0
      - equal
      - 2.4
      - pass
-   * - ``apy_dma_issue``
-     - 22,512
-     - 30,969
-     - 519.1
-     - 66.7
-     - 1057.9
-     - 28.7
-     - 0
-     - 0
-     - equal
-     - 1.5
-     - pass
    * - ``apy_dma_rd``
-     - 8,576
-     - 16,330
-     - 595.5
-     - 75.8
-     - 1070.5
-     - 16.6
+     - a04c58c
+     - 8,635
+     - 17,922
+     - 577.8
+     - 83.0
+     - 1056.0
+     - 17.6
      - 0
      - 0
      - equal
-     - 1.5
+     - 2.1
      - pass
    * - ``apy_dma_wr``
-     - 18,576
-     - 27,224
-     - 308.5
-     - 75.2
-     - 932.5
-     - 18.0
+     - a04c58c
+     - 19,256
+     - 30,693
+     - 388.3
+     - 67.1
+     - 964.5
+     - 14.9
      - 0
      - 0
      - equal
-     - 1.9
+     - 2.4
      - pass
    * - ``apy_dma_out``
+     - 443be53
      - 10,381
      - 15,313
      - 977.1
@@ -411,6 +458,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.4
      - pass
    * - network request plane
+     - 443be53
      - 26,698
      - 41,566
      - 948.0
@@ -423,6 +471,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 3.0
      - pass
    * - network response plane
+     - 443be53
      - 86,558
      - 164,112
      - 575.4
@@ -435,6 +484,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 8.4
      - pass, whole
    * - ``apy_keymem_bank``
+     - 443be53
      - 23,346
      - 28,974
      - 1004.9
@@ -447,6 +497,7 @@ of the flow alone in minutes, without synthesis and the proof.
      - 1.9
      - pass
    * - ``apy_dispatch``
+     - 443be53
      - 19,752
      - 30,811
      - 733.6
@@ -464,25 +515,26 @@ at both corners and is proved equal to its RTL. All seventeen blocks pass,
 the response plane and the twiddle store laid out whole past 40,000 cells.
 
 The four blocks that hold the register file (the scratchpad, the mover and
-the DMA's read and write paths) route clean with the pin-access hook. Before
-it, ``make pnr`` left 8,113, 453, 224 and 880 violations in them, and in the
-mover every one lay within 1 um of a pin edge. They were the minimum-area
-pads of vias dropped onto the pins, or the vias' own enclosures, against a
-rail or the macro's obstruction. A wider halo (5 and 10 um), a lower utilization
-(15 to 25%), vias inside the pins and wires off the tracks had been tried on
-one or two of these blocks, and none cleared them.
+the DMA's read and write paths) route clean with the pin-access hook.
 
-Layout adds many cells to each block. Most of them are hold buffers on input
-paths, because the inputs' minimum delay of 20 ps is measured against the
-ideal clock while the registers see it 250 to 300 ps later. The response
-plane, with 5,831 port bits, doubles.
+Layout adds many cells to each block: hold buffers on input paths, and
+buffers and tie cells at the ports. In the six blocks laid out on a04c58c
+the clock reaches the registers of the worst hold paths 105 to 172 ps late
+at WC, against the inputs' minimum delay of 20 ps. There the hold repair inserted 4,284 buffers
+into the sequencer, which grew by 5,923 cells, and 7,583 into the DMA write
+path, which grew by 11,437. The DMA command queue grew by 3,177 cells, of
+which the hold repair inserted only 485, against 2,069 port buffers and
+1,635 tie cells. The response plane, with 5,831 port bits, doubles (86,558
+cells to 164,112).
 
-``make gate`` passed both engine runs. The netlist is 681,903 cells.
+``make gate-test`` and ``make gate-reset`` passed. The netlist of CORES = 1,
+LANES = 2 is 685,455 cells, and ``job_n64`` checked 33 writes and one
+completion over 1,664 cycles.
 
 Apiary-RNS
 ----------
 
-The RNS pipeline is 318,639 cells at MACS = 16 (``make synth-rns``), and
+The RNS pipeline is 300,578 cells at MACS = 16 (``make synth-rns``), and
 ``make pnr`` lays it out unit by unit at that size, from the same
 configuration and constraints as the engine and from the sources of
 ``rtl/rns.f``. Each unit but the MAC array is laid out whole. The host
@@ -496,57 +548,48 @@ configuration words).
    * - block
      - top module
      - parameters
-     - synthesis cells
    * - control (rings, jobs, sequencer)
      - ``apy_rns_ctrl``
      - default
-     - 27,800
    * - MAC lane
      - ``apy_rns_lane``
      - WIDTH = 32, GROUPS = 4, as at MACS = 16
-     - 15,001
    * - MAC array around its lanes
      - ``apy_rns_mac``
      - MACS = 16, the lanes as boxes
-     - 8,984
    * - DMA
      - ``apy_rns_dma``
      - default
-     - 16,428
    * - table store, 24 register-file macros
      - ``apy_rns_table``
      - default
-     - 4,922
    * - tile buffer, 16 register-file macros
      - ``apy_rns_tile``
      - MACS = 16
-     - 1,164
    * - key FIFO, 8 register-file macros
      - ``apy_rns_keyfifo``
      - MACS = 16
-     - 568
    * - output buffer, 8 register-file macros
      - ``apy_rns_obuf``
      - MACS = 16
-     - 361
    * - host registers
      - ``apy_host_regs``
      - CORES = 1, LANES = 1, RNS words
-     - 5,689
 
-The MAC array is 241,949 cells with its sixteen lanes (make synth-rns), and a
-lane alone is 15,001, so the array is past the limit at every shipped MACS (eight lanes
-alone are 128,952 cells). We therefore lay out one lane alone, with the
+The MAC array is 241,994 cells with its sixteen lanes (``make synth-rns``),
+and a lane alone is 15,001 in its layout synthesis, so the array is past the
+limit at every shipped MACS. We therefore lay out one lane alone, with the
 parameters it has at MACS = 16, and the array's own logic (operation queue,
 operand stages, result tags and the write to the output buffer) as a block
 of its own. Synthesis keeps the lanes as black boxes, and
 ``syn/box_cut.py cut`` takes them out of the netlist and makes every wire at
 a lane pin a bit of a new port. The 528 wires that the lanes drive (each
-lane's result and valid) become the input ``from_boxes``, and the 1,092 that
+lane's result and valid) become the input ``from_boxes``, and the 1,284 that
 the array drives into them (each lane's operands, and the modulus, p', group
 and flags that all sixteen share) become the output ``to_boxes``. These
-ports carry the same port budgets as any other. The block then has about
-4,000 port bits, so its die is sized for its pins at 8% utilization. Its
+ports carry the same port budgets as any other. The block then has 4,212
+port bits, 2,400 of its own, so its die is sized for its pins at 8%
+utilization. Its
 synthesis count includes the sixteen boxes. For the proof,
 ``syn/box_cut.py restore`` puts the boxes back into the routed netlist at
 the same port bits, and the proof compares the boxes at their pins.
@@ -555,23 +598,27 @@ Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
 A path from one unit into another is timed in two halves, each against the
-port budget of a fifth of the period outside the block. The narrowest paths
-of the estimate of the whole pipeline in ``make synth-rns`` run between the
-control unit and the DMA (the DMA's request readies into the control unit,
-and the ring engine's control-port command), so no block of ``make pnr``
-times them whole. We laid out the control unit and the DMA together once, as
-``apy_rns_top`` with the other units and the host registers as boxes
-(``make pnr-block PNR_BLOCK=apy_rns_ctrl_dma``). The block is 43,419 cells,
-past the limit, and is not part of ``make pnr``. It routes every net with no
-router violation and meets setup and hold at both corners (56,523 routed
-cells, setup 608.6 and 1355.8 ps, hold 73.6 and 31.9 ps at WC and BC). Its
-worst setup path at WC runs from a boxed unit's output into the control
-unit's ring engine (``lookup_low_q``), so every path from one unit into the
-other, or out and back, meets the clock with at least that. Its proof ended
+port budget of a fifth of the period outside the block. The control unit and
+the DMA have the least slack of the pipeline's units in ``make synth-rns``
+(+243 and +88 ps, each on a path within its own unit), and the paths between
+them (the DMA's request readies into the control unit, and the ring engine's
+control-port command) are timed whole by no block of ``make pnr``. We
+therefore lay out the two units together, as ``apy_rns_top`` with the other
+units and the host registers as boxes (``make pnr-block
+PNR_BLOCK=apy_rns_ctrl_dma``). The block is 43,419 cells, past the limit,
+and is not part of ``make pnr``. It routes every net with no router
+violation and meets setup and hold at both corners (56,523 routed cells,
+setup 608.6 and 1355.8 ps, hold 73.6 and 31.9 ps at WC and BC). Its worst
+setup path at WC runs from a boxed unit's output into the control unit's
+ring engine (``lookup_low_q``), so every path from one unit into the other,
+or out and back, meets the clock with at least that. Of its 1,236 reset
+pins, the 9 of the synchronizer's own flops are untimed, as their input from
+``rst_n`` is a false path, and every other one is timed. Its proof ends
 without an answer at the reset synchronizer: the checker finds no partner in
-the reference for a copy of the synchronizer's last stage (exit 2). No block
-of ``make pnr`` holds the synchronizer, so the block counts for timing
-only.
+the reference for a copy of the synchronizer's last stage
+(``g_copy[1].release_q``, exit 2). No block of ``make pnr`` holds the
+synchronizer, so the block counts for timing only, and ``syn/pnr_table.py``
+marks it as failing for the untimed pins and the proof.
 
 Gate level
 ~~~~~~~~~~
@@ -589,8 +636,9 @@ no lane figure.
 Results
 ~~~~~~~
 
-The table is from the same ``make pnr`` run as the engine's, with slacks in
-ps. The routed cells column counts the block without fill, taps and macros.
+Every row of the table is from the ``make pnr`` run of 443be53, with slacks
+in ps, since no RNS source changed after it. The routed cells column counts
+the block without fill, taps and macros.
 
 .. list-table::
    :header-rows: 1
@@ -728,18 +776,19 @@ ps. The routed cells column counts the block without fill, taps and macros.
 
 Every unit routes every net with no router violation, meets setup and hold
 at both corners with its reset pins timed, and is proved equal to its RTL.
-The tile buffer has no reset pins. The MAC array grows from 7,714 cells to
-25,969 in layout, 14,397 of them hold buffers, because its 1,620 lane pins
-are inputs and outputs with the same minimum delays as any other port.
+The tile buffer has no reset pins. The MAC array grows from 8,984 cells in
+synthesis, the sixteen boxes included, to 27,286 in layout, because
+its 1,812 lane pins are inputs and outputs with the same minimum delays as
+any other port.
 
-``make gate`` passed both RNS runs. The netlist of MACS = 8 is 191,341
-cells, and ``rns_macs8`` checked 323 write beats and three
-completions over 1,626 cycles.
+``make gate-rns-test`` and ``make gate-rns-reset`` passed. The netlist of
+MACS = 8 is 191,341 cells, and ``rns_macs8`` checked 323 write beats and
+three completions over 1,626 cycles.
 
 Apiary-Mask
 -----------
 
-The Mask block is 364,686 cells at LANES = 2 (``make synth-msk``), and
+The Mask block is 364,844 cells at LANES = 2 (``make synth-msk``), and
 ``make pnr`` lays it out unit by unit at that size, from the sources of
 ``rtl/msk.f`` and the same configuration and constraints as the other
 blocks. The list holds the block's own units and every engine unit to which
@@ -755,67 +804,51 @@ registers, and the Mask identity and configuration words).
    * - block
      - top module
      - parameters
-     - synthesis cells
    * - masked lane, refresh and join stages
      - ``apy_msk_lane``
      - default, two engine lanes and the cross unit as boxes
-     - 3,829
    * - cross unit
      - ``apy_msk_cross``
      - default
-     - 25,543
    * - mask unit with its Trivium streams and seed buffer
      - ``apy_msk_mask``
      - LANES = 2, four reductions as boxes
-     - 9,308
    * - mask reduction
      - ``apy_msk_reduce``
      - default
-     - 7,798
    * - DMA read half
      - ``apy_msk_dma_rd``
      - LAND_W = 9, as in ``apy_msk_dma``
-     - 21,842
    * - DMA write half
      - ``apy_msk_dma_wr``
      - default
-     - 36,433
    * - DMA, rest
      - ``apy_msk_dma``
      - default, both halves as boxes
-     - 2,887
    * - control
      - ``apy_msk_ctrl``
      - default
-     - 15,759
    * - core, rest
      - ``apy_msk_core``
      - LANES = 2, every unit as a box
-     - 1,789
    * - host registers
      - ``apy_host_regs``
      - CORES = 1, LANES = 2, Mask words and registers
-     - 5,757
    * - sequencer
      - ``apy_seq``
      - MASKED = 1
-     - 11,562
    * - compute pipeline
      - ``apy_exec``
      - LANES = 2, SHARES = 2, LANE_STAGES = 11, LANE_LEAD = 4
-     - 23,078
    * - target port, 15 register-file macros
      - ``apy_mover``
      - RX_DEPTH = 272
-     - 13,541
    * - twiddle store
      - ``apy_twiddle``
      - LANES = 2, both multipliers as boxes
-     - 33,824
    * - Montgomery multiplier
      - ``apy_mont_mul``
      - default
-     - 11,588
 
 Four units would be too large or too wide laid out whole, so each goes with
 some of its parts as black boxes, cut out as for the RNS MAC array:
@@ -838,8 +871,9 @@ some of its parts as black boxes, cut out as for the RNS MAC array:
 A box's pins become ports of its block, with the same port budgets as any
 other port, so each path from a box into its block is timed in two halves.
 The core's and the DMA's own logic is small beside the wires between their
-units, which all become port bits (8,096 pins of the core and 4,560 of the
-DMA), so their dies are sized for their pins at 0.6% and 3% utilization.
+units, which all become port bits (8,098 of the core and 4,568 of the DMA
+once their boxes are cut), so their dies are sized for their pins at 0.6%
+and 3% utilization.
 
 Gate level
 ~~~~~~~~~~
@@ -856,14 +890,16 @@ no entropy port.
 Results
 ~~~~~~~
 
-The table is from the same ``make pnr`` run as the engine's. Slacks are in
-ps, and the routed cells column counts the block without fill, taps and
-macros.
+The commit column names the run of each row, as in the engine's table. The
+sequencer (``apy_msk_seq``) is the only Mask block whose sources changed
+after 443be53. Slacks are in ps, and the routed cells column counts the block
+without fill, taps and macros.
 
 .. list-table::
    :header-rows: 1
 
    * - block
+     - commit
      - synthesis cells
      - routed cells
      - setup WC
@@ -876,6 +912,7 @@ macros.
      - layout min
      - result
    * - ``apy_msk_lane``
+     - 443be53
      - 3,829
      - 5,745
      - 467.6
@@ -888,6 +925,7 @@ macros.
      - 0.9
      - pass
    * - ``apy_msk_cross``
+     - 443be53
      - 25,543
      - 27,675
      - 1213.9
@@ -900,6 +938,7 @@ macros.
      - 1.4
      - pass
    * - ``apy_msk_mask``
+     - 443be53
      - 9,308
      - 10,327
      - 1608.9
@@ -912,6 +951,7 @@ macros.
      - 1.1
      - pass
    * - ``apy_msk_reduce``
+     - 443be53
      - 7,798
      - 7,921
      - 1148.4
@@ -924,6 +964,7 @@ macros.
      - 1.1
      - pass
    * - ``apy_msk_dma_rd``
+     - 443be53
      - 21,842
      - 27,058
      - 823.4
@@ -936,6 +977,7 @@ macros.
      - 1.3
      - pass
    * - ``apy_msk_dma_wr``
+     - 443be53
      - 36,433
      - 46,125
      - 963.6
@@ -948,6 +990,7 @@ macros.
      - 1.9
      - pass
    * - ``apy_msk_dma``
+     - 443be53
      - 2,887
      - 11,942
      - 435.6
@@ -960,6 +1003,7 @@ macros.
      - 1.3
      - pass
    * - ``apy_msk_ctrl``
+     - 443be53
      - 15,759
      - 22,294
      - 821.1
@@ -972,6 +1016,7 @@ macros.
      - 1.5
      - pass
    * - ``apy_msk_core``
+     - 443be53
      - 1,789
      - 2,587
      - 1168.0
@@ -984,6 +1029,7 @@ macros.
      - 1.3
      - pass
    * - ``apy_msk_host_regs``
+     - 443be53
      - 5,757
      - 8,423
      - 1271.1
@@ -996,18 +1042,20 @@ macros.
      - 1.2
      - pass
    * - ``apy_msk_seq``
-     - 11,562
-     - 17,718
-     - 670.8
-     - 57.9
-     - 1379.1
-     - 24.2
+     - a04c58c
+     - 11,561
+     - 18,045
+     - 645.2
+     - 58.1
+     - 1367.9
+     - 26.2
      - 0
      - 0
      - equal
-     - 1.4
+     - 2.0
      - pass
    * - ``apy_msk_exec``
+     - 443be53
      - 23,078
      - 33,022
      - 1433.4
@@ -1020,6 +1068,7 @@ macros.
      - 1.8
      - pass
    * - ``apy_msk_mover``
+     - 443be53
      - 13,541
      - 31,732
      - 518.1
@@ -1032,6 +1081,7 @@ macros.
      - 1.9
      - pass
    * - ``apy_msk_twiddle``
+     - 443be53
      - 33,824
      - 40,463
      - 1099.5
@@ -1044,6 +1094,7 @@ macros.
      - 1.8
      - pass
    * - ``apy_msk_mont_mul``
+     - 443be53
      - 11,588
      - 12,256
      - 1236.2
@@ -1061,30 +1112,32 @@ at both corners with its reset pins timed, and is proved equal to its RTL,
 the boxes compared at their pins. The least setup slack at WC is 467.6 ps,
 in the masked lane's refresh and join stages.
 
-``make gate`` passed both Mask runs. The netlist of LANES = 2 is 350,980
-cells, and ``msk_smoke`` checked 65 write beats and one completion over
-1,560 cycles.
+``make gate-msk-test`` and ``make gate-msk-reset`` passed. The netlist of
+LANES = 2 is 351,495 cells, and ``msk_smoke`` checked 65 write beats and one
+completion over 1,560 cycles.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
 A path from one unit into another is timed in two halves by the blocks
 above. The flat netlist that ``make gate-msk-synth`` builds with the
-layout's synthesis settings meets the clock by only 4 ps in synthesis's
-estimate of the whole (``make synth-msk`` puts the block at +416 ps). Its
+layout's synthesis settings meets the clock by only 32 ps in synthesis's
+estimate of the whole (``make synth-msk`` puts the block at +437 ps). Its
 latest path runs from the sequencer's command queue (``read_ptr_q``) through
 the DMA's share address into the write half's page register
-(``u_host_beat.page_q``). We laid out that path whole once, as
-``apy_msk_top`` with the sequencer, the core's and DMA's own logic and the
-write half inside and every other unit as a box (``make pnr-block
-PNR_BLOCK=apy_msk_seq_dma``). The block is 51,791 cells, past the limit,
-and is not part of ``make pnr``. It routes every net with no router
-violation and meets setup and hold at both corners (101,257 routed cells,
-setup 130.4 and 1099.5 ps, hold 62.5 and 27.2 ps at WC and BC). Its worst
-setup path at WC runs from a boxed unit's output into the sequencer
-(``fault_line_q``), so the command path meets the clock with at least that.
-Its proof ended without an answer at the reset synchronizer, as the RNS
-control and DMA block's did, so the block counts for timing only.
+(``u_host_beat.page_q``). We lay that path out whole, as ``apy_msk_top``
+with the sequencer, the core's and DMA's own logic and the write half inside
+and every other unit as a box (``make pnr-block PNR_BLOCK=apy_msk_seq_dma``).
+The block is 51,792 cells, past the limit, and is not part of ``make pnr``.
+It routes every net with no router violation and meets setup and hold at
+both corners (106,197 routed cells, setup 124.4 and 1100.0 ps, hold 61.5
+and 25.1 ps at WC and BC). Its worst setup path at WC runs from a boxed
+unit's output into the sequencer (``fault_count_q``), so the command path
+meets the clock with at least that. As in the RNS block of control unit and
+DMA, the 6 reset pins of the synchronizer's own flops are untimed and the
+other 1,831 are timed, and the proof ends without an answer at the
+synchronizer (``g_copy[2].release_q``, exit 2), so the block counts for
+timing only.
 
 Not run
 -------
