@@ -431,9 +431,12 @@ Errors
        offered in the response's cycle stays offered until it is taken, as
        AXI requires. Write bursts of later instructions that are already on
        the bus finish with ``WSTRB`` zero and ``WDATA`` zero on the beats sent
-       after the error response. An ``HSTORE`` still issues every burst of
-       its transfer, both shares included, and only the beats in error are
-       lost, unless the error of an earlier instruction stops it
+       after the error response, which is the first beat offered after the
+       response's cycle. The failing ``HLOAD`` or ``HSTORE`` still issues
+       every burst of its transfer, both shares included, and only the beats
+       in error are lost, unless the error of an earlier instruction stops
+       it. After an error on a program or seed transfer, every instruction of
+       the job counts as later
    * - SLVERR or DECERR on a descriptor read or completion write
      - as in the engine
    * - configuration write to an enabled or busy ring
