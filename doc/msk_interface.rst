@@ -431,8 +431,8 @@ Errors
        offered in the response's cycle stays offered until it is taken, as
        AXI requires. Write bursts of later instructions that are already on
        the bus finish with ``WSTRB`` zero and ``WDATA`` zero on the beats sent
-       after the error response, which is the first beat offered after the
-       response's cycle. The failing ``HLOAD`` or ``HSTORE`` still issues
+       after the error response, that is, on every beat first offered after
+       the response's cycle. The failing ``HLOAD`` or ``HSTORE`` still issues
        every burst of its transfer, both shares included, and only the beats
        in error are lost, unless the error of an earlier instruction stops
        it. After an error on a program or seed transfer, every instruction of
