@@ -27,6 +27,7 @@ module tb_msk_entropy (
   longint unsigned limit;
   int unsigned gap_fixed;
   int unsigned gap_spread;
+  int unsigned offer_percent;
   int unsigned idle_left;
   bit dry_noted;
 
@@ -41,6 +42,7 @@ module tb_msk_entropy (
     limit = UNLIMITED;
     gap_fixed = 0;
     gap_spread = 0;
+    offer_percent = OFFER_PERCENT;
     idle_left = 0;
     dry_noted = 1'b0;
     entropy_valid = 1'b0;
@@ -114,6 +116,11 @@ module tb_msk_entropy (
     note($sformatf("entropy: gap %0d plus up to %0d cycles", fixed, spread));
   endfunction
 
+  function automatic void set_offer(input int unsigned percent);
+    offer_percent = percent;
+    note($sformatf("entropy: a word offered in %0d%% of free cycles", percent));
+  endfunction
+
   function automatic void set_limit(input longint unsigned value);
     limit = value;
     dry_noted = 1'b0;
@@ -161,7 +168,7 @@ module tb_msk_entropy (
             dry_noted = 1'b1;
             note($sformatf("entropy: source dry after %0d words in reset period %0d", taken, epoch));
           end
-        end else if (random.percent(OFFER_PERCENT)) begin
+        end else if (random.percent(offer_percent)) begin
           entropy_valid <= 1'b1;
           entropy_data  <= words[epoch][taken];
         end else begin

@@ -38,6 +38,7 @@ module tb_msk_top;
   localparam logic [31:0] TB_ENTROPY_LIMIT = 32'h1_004c;
   localparam logic [31:0] TB_CYCLES_MARK = 32'h1_0050;
   localparam logic [31:0] TB_READ_MARK = 32'h1_0054;
+  localparam logic [31:0] TB_ENTROPY_OFFER = 32'h1_0058;
 
   logic clk;
   logic rst_n;
@@ -640,6 +641,12 @@ module tb_msk_top;
       end
       TB_ENTROPY_GAP: u_entropy.set_gap(int'(data[15:0]), int'(data[31:16]));
       TB_ENTROPY_LIMIT: u_entropy.set_limit(longint'(data));
+      TB_ENTROPY_OFFER: begin
+        if (data > 32'd100) begin
+          return 1'b0;
+        end
+        u_entropy.set_offer(int'(data));
+      end
       TB_CYCLES_MARK: u_port.mark(int'(data[31:8]), int'(data[7:0]));
       TB_READ_MARK: begin
         if (data != 32'd1 || watch_high < watch_low) begin

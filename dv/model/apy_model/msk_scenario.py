@@ -25,6 +25,7 @@ TB_ENTROPY_GAP = 0x10048
 TB_ENTROPY_LIMIT = 0x1004C
 TB_CYCLES_MARK = 0x10050
 TB_READ_MARK = 0x10054
+TB_ENTROPY_OFFER = 0x10058
 TB_READ_SEEN = 1 << 31
 UNLIMITED = 0xFFFFFFFF
 
@@ -343,6 +344,10 @@ class MaskedScenario(Scenario):
         self.comment("masks left to timing until the next reset")
         self.block.free_masks()
 
+    def entropy_offer(self, percent):
+        """The entropy source offers a word in percent of the cycles where it may, 70 unless set."""
+        self.tb_write(TB_ENTROPY_OFFER, percent)
+
     def limit_entropy(self, words=None):
         """From now on the source offers words only while fewer than words were taken since reset.
 
@@ -366,6 +371,16 @@ class MaskedScenario(Scenario):
     def read_latency(self, low, high):
         """Every read burst of the test answers low to high cycles after its AR, at random."""
         self.latency_range = (low, high)
+
+    def answer_read(self, low, high, cycles):
+        """Read bursts touching low to high show their first beat cycles after their AR.
+
+        A delay range counts to the cycle before the first beat, so it is
+        set one cycle shorter.
+        """
+        if cycles < 1:
+            raise ValueError("a read is answered one cycle after its AR at the earliest")
+        self.delay_range(low, high, cycles - 1)
 
     def steady_memory(self, latency=24):
         """Host memory that takes every transfer at once and answers each burst after latency cycles.
