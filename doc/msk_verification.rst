@@ -62,8 +62,6 @@ Some outcomes depend on timing, and unless a test leaves its masks to timing
   reset follows.
 * A job whose program or seeds an earlier job of the same run may still
   write, because those are read ahead.
-* A second failing transfer among the instructions that may issue before a
-  bus error returns.
 
 After a failing transfer, the instructions up to the first one that waits for
 it (by slot, buffer or mask order) may have issued before the error response,
@@ -76,7 +74,25 @@ issued before or not, and for a program or seed error no burst of any
 instruction. The model lists each such host range in ``quiet.txt`` with the
 range of the failing transfer (the failing share, program beat or seed table).
 A range that meets the failing transfer's own is left out, because the bus
-cannot tell the two apart.
+cannot tell the two apart. For a data transfer the line also asks for zero
+strobes and zero data on the later instruction's write beats first offered
+after the error response. The specification does not say which instructions
+are later than a program or seed transfer, so those lines leave the strobes
+open.
+
+A transfer among the instructions that may issue can fail as well, and its
+error may come back before or after the first one. The model then leaves the
+completion's instruction index open, because the specification does not say
+which of the two it names, and ends the instructions that may issue at the
+first one that waits for either. The host ranges after the second transfer
+go into ``quiet.txt`` with its own failing range too, marked so that the
+testbench does not require its error, since that transfer may never issue.
+Such a store's beats are all optional, the ones in error included.
+
+An abort that arrives after a job's error response and before the job has
+drained ends the job ``ABORTED``. A test says so with ``after_error`` on an
+aborted submission. All the job's writes are then optional, and the quiet
+ranges of its later instructions stay in force.
 
 A job whose start is open may drop the keys when it ends, so the entropy list
 of its reset period holds one spare keying for each such job.
@@ -178,6 +194,9 @@ Checks of the model
    * - descriptor, instructions, errors, registers, completion record
      - every ``DESC_ERROR`` and ``ILLEGAL`` kind, the field layout, bus errors
        in each transfer, a bus error with an illegal instruction behind it,
+       a second load or store that may fail behind a failing one (index
+       open, its quiet ranges marked, its beats optional), the strobe flags
+       of program errors, an abort while a job drains after a bus error,
        register values, the record's words and cycle count
    * - vectors
      - every Mask test case builds and its files parse
@@ -225,7 +244,8 @@ end on the same cycle and write the same trace in both.
        reset period), no AR or AW to a range of ``quiet.txt`` first offered
        in a cycle after an error response to its failing range (an address
        offered in that cycle or before may still be taken), every listed
-       failing range answered in error, and each completion's cycle count (``PERF`` lines
+       failing range answered in error unless marked otherwise, write
+       strobes (below), and each completion's cycle count (``PERF`` lines
        and groups of jobs that must take equal counts), and every beat of
        ``sums.txt``: each word of a share in [0, q), with share 1 the two
        words summing to the listed value mod q, and every listed beat written
@@ -238,8 +258,9 @@ end on the same cycle and write the same trace in both.
 Each test's folder holds, besides the engine's files, ``entropy.txt`` (the
 words of each reset period, how many its finished jobs used, and any limit
 from its start), ``shares.txt`` (the share 0 and share 1 regions of every
-transfer with shares = 2), ``quiet.txt`` (a failing range and a range kept
-quiet once it has been answered in error, a pair a line), ``sums.txt`` (the stored beats whose masks are
+transfer with shares = 2), ``quiet.txt`` (a failing range, a range kept
+quiet once it has been answered in error, and flags, a line each: bit 0 asks
+for zero strobes, bit 1 lets the failing range go unanswered), ``sums.txt`` (the stored beats whose masks are
 left to timing, each with its modulus and, for two shares, the share sums of
 its words) and ``figures.txt`` (the jobs of each figure,
 and for a store-rate figure its address range and write beats). A cycle watchdog ends a test at
@@ -249,8 +270,22 @@ the model's cycle budget. The testbench registers above the engine's are
 ``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]) and
 ``0x10054`` (read mark: writing 1 arms it for the address range last written
 to the watch registers, and bit 31 reads 1 once an AR handshake in that range
-has been seen). A script times a register access from a job's first data
-read by polling the read mark and then waiting.
+has been seen) and ``0x10058`` (entropy offer: the percentage of free cycles
+in which the source offers a word, 70 unless written). A script times a
+register access from a job's first data read by polling the read mark and
+then waiting.
+
+The port checker's strobe rule follows *Host memory traffic* and *Errors*.
+Every W beat shows ``WSTRB`` all ones or zero, and a beat with zero strobes
+carries zero data. A beat of a burst to a range of ``quiet.txt`` that asks
+for zero strobes must show zero strobes once it is first offered in a cycle
+after the error response to its failing range. A beat offered in that cycle
+or before keeps what it showed, so it must show all ones like every other
+beat. Zero strobes elsewhere are allowed only once an abort has begun in the
+reset period, counted from the start of the register write, because the
+block may act on the abort before the write's response. The host memory model
+writes no byte of a zero-strobe beat, and the write checker counts such a
+beat without comparing it, so no expected buffer contents depend on it.
 
 The share-separation rule for storage inside the block (no register, buffer
 entry or RAM word holds share 1 of a coefficient right after share 0) cannot

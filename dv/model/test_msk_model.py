@@ -754,17 +754,35 @@ def test_bus_errors():
     failing = (job.buffers[1], job.buffers[1] + 255)
     assert {(*failing, job.buffers[2], job.buffers[2] + 255),
             (*failing, share1, share1 + 255)} == set(s.block.quiet)
-    # A second load that may issue beside a failing one is refused
+    # A second load that may issue beside a failing one may fail as well:
+    # the index is left open, and the store behind it is kept quiet after
+    # either error, with its strobes checked, though the second may never come
     s = keying_scenario(4)
     job = refresh_job(s, program=[HLOAD(0, 0), HLOAD(1, 1), HSTORE(1, 2)])
     s.error_range(job.buffers[0], job.buffers[0] + 31, 2)
     s.error_range(job.buffers[1], job.buffers[1] + 31, 2)
-    try:
-        s.submit(0, [job])
-    except AmbiguousTest:
-        pass
-    else:
-        raise AssertionError("two failing loads side by side were accepted")
+    s.submit(0, [job])
+    s.wait(0)
+    record = s.block.completions[-1][1]
+    assert record.status == STATUS_BUS_ERROR and not record.index_known
+    share1 = job.buffers[2] + job.descriptor.share_offset
+    stores = {(job.buffers[2], job.buffers[2] + 255), (share1, share1 + 255)}
+    lists = {}
+    for (failing_low, _, low, high), flags in zip(s.block.quiet, s.block.quiet_flags):
+        lists.setdefault((failing_low, flags), set()).add((low, high))
+    second = job.buffers[1] + job.descriptor.share_offset
+    assert lists.pop((job.buffers[1], 3)) == stores
+    assert lists.pop((job.buffers[0], 1)) == stores | {(job.buffers[1], job.buffers[1] + 255),
+                                                       (second, second + 255)}
+    assert not lists and len(s.memory.writes) == 1 and not s.memory.optional_writes
+    # A program error leaves the strobes of the instructions before it open
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), HSTORE(0, 1)] * 2 + [HSTORE(0, 2)])
+    s.error_range(job.descriptor.prog_addr + 32, job.descriptor.prog_addr + 63, 3)
+    s.submit(0, [job])
+    s.wait(0)
+    assert s.block.completions[-1][1].status == STATUS_BUS_ERROR
+    assert s.block.quiet and set(s.block.quiet_flags) == {0}
     # Seeds, with a load first: the job may or may not have issued, so later
     # masks are refused
     s = keying_scenario(4)
@@ -779,6 +797,49 @@ def test_bus_errors():
         pass
     else:
         raise AssertionError("masks after an unknown keying were accepted")
+
+
+def test_abort_while_draining_after_a_bus_error():
+    """ABORTED, every write optional, later ranges still quiet, and the keys drop."""
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), HSTORE(0, 1), HLOAD(1, 2), HSTORE(0, 2, 512)])
+    s.place_secret(job, 2, 0, s.residues(64, job.q))
+    s.error_range(job.buffers[2] + 32, job.buffers[2] + 63, 2)
+    s.submit(0, [job], fate="abort", partial=True, after_error=True)
+    s.abort(0)
+    s.wait_idle(0)
+    record = s.block.completions[-1][1]
+    assert record.status == STATUS_ABORTED and not record.index_known
+    # The later store shares the failing load's buffer, so it waits and never issues
+    assert len(s.memory.writes) == 1 and len(s.memory.optional_writes) == 16
+    later = job.buffers[2] + 512
+    assert {(low, flags) for (_, _, low, _), flags in zip(s.block.quiet, s.block.quiet_flags)} \
+        == {(later, 1), (later + job.descriptor.share_offset, 1)}
+    assert not s.block.unit.keyed
+    # Without a bus error the promise cannot hold
+    s = keying_scenario(4)
+    try:
+        s.submit(0, [refresh_job(s)], fate="abort", partial=True, after_error=True)
+    except AmbiguousTest:
+        pass
+    else:
+        raise AssertionError("an abort after an error that never comes was accepted")
+
+
+def test_a_failing_store_that_may_issue_lists_its_error_beats():
+    """Behind a failing load, a store that may issue and fails is optional, error beats too."""
+    s = keying_scenario(4)
+    job = refresh_job(s, program=[HLOAD(0, 0), HLOAD(1, 0, 256), HSTORE(0, 1), HSTORE(1, 2)])
+    s.place_secret(job, 0, 256, s.residues(64, job.q))
+    s.error_range(job.buffers[0] + 256, job.buffers[0] + 287, 2)
+    s.error_range(job.buffers[1] + 32, job.buffers[1] + 63, 3)
+    s.submit(0, [job])
+    s.wait(0)
+    record = s.block.completions[-1][1]
+    assert record.status == STATUS_BUS_ERROR and not record.index_known
+    optional = {address for address, _, _ in s.memory.optional_writes}
+    assert job.buffers[1] + 32 in optional and len(optional) == 16
+    assert s.memory.beats.get(job.buffers[1] + 32) is None
 
 
 def test_registers():
@@ -918,6 +979,10 @@ def check_msk_vector_folder(folder):
     assert {"lanes", "max_cycles", "seed"} <= set(meta) and int(meta["lanes"]) in (1, 2, 4)
     assert set(meta) - {"lanes", "max_cycles", "seed"} in (set(), {"read_latency_min",
                                                                    "read_latency_max"})
+    for line in open(os.path.join(folder, "quiet.txt")):
+        fields = line.split()
+        assert len(fields) == 5 and int(fields[4], 16) <= 3, line
+        assert int(fields[0], 16) <= int(fields[1], 16) and int(fields[2], 16) <= int(fields[3], 16)
     for line in open(os.path.join(folder, "figures.txt")):
         fields = line.split()
         assert len(fields) == 5, line

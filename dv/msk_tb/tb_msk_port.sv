@@ -1,6 +1,6 @@
 // Manager-port rules of the Mask block: IDs, queue reads and writes in flight, share order on the
-// bus, quiet ranges after an error response, the cycle counts of completion records, and stored
-// shares that timing decides
+// bus, quiet ranges and write strobes after an error response, the cycle counts of completion
+// records, and stored shares that timing decides
 
 // verilator lint_off UNUSEDSIGNAL
 module tb_msk_port (
@@ -60,11 +60,16 @@ module tb_msk_port (
   // Host range of a job's later instruction, which no burst may touch once
   // a burst of the failing transfer has been answered in error. An address
   // offered before that cycle must stay until taken, so it may still go.
+  // With zero_strobes, a W beat of a burst to the range first offered after
+  // that cycle carries WSTRB zero and WDATA zero. With maybe_unanswered the
+  // failing transfer may never issue, so its answer is not required.
   typedef struct {
     logic [63:0]     failing_low;
     logic [63:0]     failing_high;
     logic [63:0]     low;
     logic [63:0]     high;
+    bit              zero_strobes;
+    bit              maybe_unanswered;
     int unsigned     line;
     bit              armed;
     bit              answered;
@@ -72,9 +77,10 @@ module tb_msk_port (
   } quiet_t;
 
   typedef struct {
-    logic [255:0] data;
-    logic [31:0]  strobe;
-    logic         last;
+    logic [255:0]    data;
+    logic [31:0]     strobe;
+    logic            last;
+    longint unsigned offered_at;
   } early_beat_t;
 
   // A stored beat whose masks timing decides. Each word of either share
@@ -98,6 +104,7 @@ module tb_msk_port (
   int unsigned sums_checked;
 
   quiet_t quiet[$];
+  int unsigned stopped_beats;
   pair_t pairs[$];
   early_beat_t early[$];
   burst_t reads[$];
@@ -106,16 +113,23 @@ module tb_msk_port (
   int unsigned queue_reads;
   int unsigned queue_writes;
 
-  // Cycle in which the address now offered on each channel was first offered
+  // Cycle in which the address or beat now offered on each channel was first offered
   bit ar_waiting;
   bit aw_waiting;
+  bit w_waiting;
   longint unsigned ar_offered_at;
   longint unsigned aw_offered_at;
+  longint unsigned w_offered_at;
 
   // A write burst whose first beat has gone must send the rest without a
   // gap, except after an abort
   bit w_burst_open;
   int unsigned aborts_seen;
+
+  // An abort has been started in this reset period, so beats of a stopped
+  // job may carry no strobes. The block may act on the abort before the
+  // register write's response, so this is set as the write begins.
+  bit abort_begun;
 
   // Address of the last beat on each data channel
   bit last_read_valid;
@@ -145,6 +159,7 @@ module tb_msk_port (
   initial begin
     read_mark_armed = 1'b0;
     read_mark_seen  = 1'b0;
+    stopped_beats   = 0;
     clear();
   end
 
@@ -189,7 +204,7 @@ module tb_msk_port (
     int number;
     string line;
     string words[$];
-    logic [255:0] value[4];
+    logic [255:0] value[5];
     bit ok;
 
     file = $fopen({folder, "/quiet.txt"}, "r");
@@ -206,17 +221,18 @@ module tb_msk_port (
       if (words.size() == 0) begin
         continue;
       end
-      ok = words.size() == 4;
-      for (int i = 0; i < 4 && ok; i++) begin
+      ok = words.size() == 5;
+      for (int i = 0; i < 5 && ok; i++) begin
         ok = parse_hex(words[i], value[i]) && value[i][255:64] == 0;
       end
-      if (!ok || value[0] > value[1] || value[2] > value[3]) begin
+      if (!ok || value[0] > value[1] || value[2] > value[3] || value[4] > 3) begin
         fail($sformatf("quiet.txt line %0d not understood: %s", number, line));
         $fclose(file);
         return 1'b0;
       end
       quiet.push_back('{failing_low: value[0][63:0], failing_high: value[1][63:0],
-                        low: value[2][63:0], high: value[3][63:0], line: number, default: 0});
+                        low: value[2][63:0], high: value[3][63:0], zero_strobes: value[4][0],
+                        maybe_unanswered: value[4][1], line: number, default: 0});
     end
     $fclose(file);
     if (quiet.size() != 0) begin
@@ -294,6 +310,8 @@ module tb_msk_port (
     w_burst_open = 1'b0;
     ar_waiting = 1'b0;
     aw_waiting = 1'b0;
+    w_waiting = 1'b0;
+    abort_begun = 1'b0;
     foreach (quiet[i]) begin
       quiet[i].armed = 1'b0;
     end
@@ -307,6 +325,10 @@ module tb_msk_port (
       pairs[p].write_armed = 1'b0;
       pairs[p].written = 0;
     end
+  endfunction
+
+  function automatic void note_abort_begun();
+    abort_begun = 1'b1;
   endfunction
 
   function automatic void mark(input int unsigned tag, input int unsigned group);
@@ -516,6 +538,7 @@ module tb_msk_port (
   endfunction
 
   function automatic void place_write_beat(input early_beat_t beat);
+    check_strobes(writes[write_beats_ahead], beat);
     take_data_beat(writes[write_beats_ahead].address +
                    64'(BEAT_BYTES * writes[write_beats_ahead].seen), 1'b1);
     if (writes[write_beats_ahead].queue && beat.strobe != '0) begin
@@ -551,6 +574,41 @@ module tb_msk_port (
     end
   endfunction
 
+  // Strobes: all ones, except zero (with zero data) on the beats of a later
+  // instruction's burst first offered after the error response, and on any
+  // beat once an abort has begun
+  function automatic void check_strobes(input burst_t burst, input early_beat_t beat);
+    logic [63:0] address;
+    int late;
+    address = burst.address + 64'(BEAT_BYTES * burst.seen);
+    late = -1;
+    foreach (quiet[i]) begin
+      if (late < 0 && quiet[i].zero_strobes && quiet[i].armed &&
+          beat.offered_at > quiet[i].armed_at &&
+          meets(burst.address, burst.beats, quiet[i].low, quiet[i].high)) begin
+        late = i;
+      end
+    end
+    if (beat.strobe == '0 && beat.data != '0) begin
+      fail($sformatf("W beat at 0x%016x has WSTRB zero and WDATA 0x%064x", address, beat.data));
+    end
+    if (late >= 0) begin
+      stopped_beats++;
+      if (beat.strobe != '0) begin
+        fail($sformatf(
+             "W beat at 0x%016x first offered %0d cycles after the error response of the transfer at 0x%016x has WSTRB 0x%08x, expected zero (quiet.txt line %0d)",
+             address, beat.offered_at - quiet[late].armed_at, quiet[late].failing_low, beat.strobe,
+             quiet[late].line));
+      end
+    end else if (beat.strobe == '0 && !abort_begun) begin
+      fail($sformatf(
+           "W beat at 0x%016x has WSTRB zero outside an abort and not after an error response that stops its burst",
+           address));
+    end else if (beat.strobe != '0 && beat.strobe != '1) begin
+      fail($sformatf("W beat at 0x%016x has WSTRB 0x%08x", address, beat.strobe));
+    end
+  endfunction
+
   function automatic void arm_quiet(input burst_t burst);
     int unsigned count;
     count = 0;
@@ -581,8 +639,12 @@ module tb_msk_port (
     if (sums_total != 0) begin
       note($sformatf("%0d of %0d beats checked by range and share sum", sums_checked, sums_total));
     end
+    if (quiet.size() != 0) begin
+      note($sformatf("%0d W beats of later instructions offered after an error response",
+                     stopped_beats));
+    end
     foreach (quiet[i]) begin
-      if (!quiet[i].answered) begin
+      if (!quiet[i].answered && !quiet[i].maybe_unanswered) begin
         fail($sformatf("quiet.txt line %0d: the transfer at 0x%016x never had an error response",
                        quiet[i].line, quiet[i].failing_low));
       end
@@ -680,8 +742,13 @@ module tb_msk_port (
 
       // W may run ahead of its AW; such beats are placed when the AW comes
       if (m_axi_wvalid && m_axi_wready) begin
-        early.push_back('{data: m_axi_wdata, strobe: m_axi_wstrb, last: m_axi_wlast});
+        early.push_back('{data: m_axi_wdata, strobe: m_axi_wstrb, last: m_axi_wlast,
+                          offered_at: w_waiting ? w_offered_at : cycle_count});
       end
+      if (m_axi_wvalid && !m_axi_wready && !w_waiting) begin
+        w_offered_at = cycle_count;
+      end
+      w_waiting = m_axi_wvalid && !m_axi_wready;
       while (early.size() != 0 && writes.size() > write_beats_ahead) begin
         place_write_beat(early.pop_front());
       end

@@ -695,6 +695,9 @@ module tb_msk_top;
     abort = int'(address) >= RING_BASE && int'(address) < RING_BASE + RINGS * RING_STRIDE &&
         12'((int'(address) - RING_BASE) % RING_STRIDE) == RING_CONTROL &&
         (data & CONTROL_ABORT) != 0;
+    if (abort) begin
+      u_port.note_abort_begun();
+    end
     u_axil.write(address, data);
     if (abort) begin
       u_mem.note_abort();

@@ -1,6 +1,6 @@
 """Apiary-Mask: instructions, descriptor, mask unit and one masked job on both shares."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -9,7 +9,7 @@ from .core import JobOutcome
 from .isa import (BEAT_BYTES, OP_HLOAD, OP_HSTORE, OP_INTT, OP_NTT, OP_PADD, OP_PMUL, OP_PSUB,
                   PROGRAM_MAX, STATUS_BUS_ERROR, STATUS_ILLEGAL, STATUS_OK, Descriptor,
                   bytes_to_words, words_to_bytes)
-from .memory import ADDRESS_MASK, AmbiguousTest
+from .memory import ADDRESS_MASK, FULL_BEAT_MASK, AmbiguousTest
 from .msk_trivium import Trivium, key_from_entropy, reduce_masks
 
 OP_REFRESH = 0x07
@@ -54,6 +54,12 @@ MASK_OPS = (OP_PMUL, OP_REFRESH)
 
 SEED_BYTES = 512
 WORDS_PER_STREAM = 5
+
+# Flags of a quiet range: a later instruction's write beats first offered
+# after the error response carry no strobes, and the failing transfer may
+# never issue, so its answer is not required
+QUIET_ZERO_STROBES = 1
+QUIET_MAYBE_UNANSWERED = 2
 
 
 # Instructions
@@ -324,13 +330,24 @@ class MaskedOutcome(JobOutcome):
     # The job may or may not have issued, so the keys it leaves are unknown
     issue_unknown: bool = False
     masks: bool = False
+    # Flags of each entry of quiet, in the same order
+    quiet_flags: list = field(default_factory=list)
+    # Two transfers may fail, and the specification does not say which one
+    # the instruction index names
+    index_open: bool = False
+    # Quiet ranges of a job that an abort ends while it drains after the
+    # error, kept apart from quiet because the engine's rings refuse a fate
+    # beside a bus error
+    drained_quiet: list = field(default_factory=list)
 
 
 class MaskedCore:
     """Runs one job on both shares, taking its masks from the block's mask unit.
 
     Before the run the block sets fate (as in the engine's rings) and
-    waiting, which marks a job that is aborted before its first issue.
+    waiting, which marks a job that is aborted before its first issue, and
+    after_error, which marks a job whose abort arrives after its bus error
+    has come back, while it drains.
     """
 
     def __init__(self, hostmem, unit):
@@ -338,6 +355,7 @@ class MaskedCore:
         self.unit = unit
         self.fate = None
         self.waiting = False
+        self.after_error = False
         self.last = MaskedOutcome()
         self.prefetch = set()
         # (share 0 address, share 1 address, bytes) of every transfer with shares = 2
@@ -401,12 +419,14 @@ class MaskedCore:
             empty = [[np.zeros(n, dtype=np.uint64), np.zeros(n, dtype=np.uint64)]
                      for _ in range(3)]
             self._may_issue(program, 0, stop, d, empty, [False] * 3, zeta, None, outcome)
-            self._quiet_ranges(program, d, failing, outcome)
+            # Which instructions count as later than a program or seed
+            # transfer is not given, so their strobes are not checked
+            self._quiet_ranges(program, d, failing, outcome, 0)
             outcome.status = STATUS_BUS_ERROR
             outcome.issue_unknown = stop > 0
             where = "program" if bad_beat is not None else "seed"
             outcome.executed.append((0, "fetch", f"{where} bus error, {stop} may issue"))
-            return outcome
+            return self._after_error(outcome)
         seeds = bytes_to_words(self.hostmem.read(d.seed_addr, SEED_BYTES))
         zeta = arith.zeta_from_seeds(seeds[:64], seeds[64:], q, d.layers)
 
@@ -489,13 +509,36 @@ class MaskedCore:
                            (share_address(d, instruction, share)
                             for share in range(instruction.shares))
                            if self.hostmem.error_at(address, 4 * n)]
-                self._quiet_ranges(program[k + 1:], d, failing, outcome)
+                self._quiet_ranges(program[k + 1:], d, failing, outcome, QUIET_ZERO_STROBES)
                 break
             for slot in instruction.slots_written():
                 written[slot] = True
             outcome.executed.append((k, str(instruction), note))
         self.slots = slots
+        return self._after_error(outcome)
+
+    def _after_error(self, outcome):
+        if not self.after_error:
+            return outcome
+        if outcome.status != STATUS_BUS_ERROR or self.fate != "abort":
+            raise AmbiguousTest("an abort after the error response needs a job that meets a "
+                                "bus error")
+        outcome.drained_quiet = list(zip(outcome.quiet, outcome.quiet_flags))
+        outcome.quiet = []
+        outcome.quiet_flags = []
         return outcome
+
+    def _optional_write(self, address, data):
+        """Beats that may or may not be written; those in an error range never reach memory."""
+        for index in range(0, len(data), BEAT_BYTES):
+            beat = (address + index) & ADDRESS_MASK
+            chunk = data[index:index + BEAT_BYTES]
+            if self.hostmem.error_at(beat, BEAT_BYTES):
+                if self.hostmem.tracker is not None:
+                    self.hostmem.tracker.writes.add(beat)
+                self.hostmem.optional_writes.append((beat, chunk, FULL_BEAT_MASK))
+            else:
+                self.hostmem.write(beat, chunk)
 
     def _store(self, d, instruction, value, n, free, q):
         """Share 0, then share 1. Every burst is sent; beats in an error range are lost.
@@ -507,7 +550,11 @@ class MaskedCore:
         addresses = [share_address(d, instruction, share) for share in range(instruction.shares)]
         for share, address in enumerate(addresses):
             data = words_to_bytes(value[share])
-            if free:
+            if self.hostmem.optional and not free:
+                # A job cut short: every beat is optional, and the error still counts
+                response = self.hostmem.error_at(address, 4 * n)
+                self._optional_write(address, data)
+            elif free:
                 response = self.hostmem.write(address, data, bytes(BEAT_BYTES),
                                               error_allowed=True)
             else:
@@ -548,6 +595,11 @@ class MaskedCore:
         and arithmetic run on copies of the slots only to give such a store
         its data. An illegal instruction ends the list, because the job
         reports the bus error over it.
+
+        A transfer among them that meets an error range may fail as well, or
+        never issue. Its host ranges and those after it are kept quiet once
+        it is answered in error, if it is, the instructions that wait for it
+        end the list too, and the instruction index is left open.
         """
         n = 1 << d.log2n
         slots = [list(pair) for pair in slots]
@@ -555,9 +607,10 @@ class MaskedCore:
         known = [True] * 3
         masks = failing is not None and not self.unit.free and not self.unit.unknown
         saved = self.hostmem.optional
+        stopping = [] if failing is None else [failing]
         for index in range(first, min(stop, len(program))):
             instruction = program[index]
-            if failing is not None and hazard(failing, instruction):
+            if any(hazard(earlier, instruction) for earlier in stopping):
                 break
             if illegal_reason(instruction, d, written):
                 break
@@ -568,12 +621,25 @@ class MaskedCore:
             if op in HOST_OPS and instruction.shares == 2:
                 self.pairs.add((share_address(d, instruction, 0), share_address(d, instruction, 1),
                                 4 * n))
-            if op == OP_HLOAD:
+            failing_here = []
+            if op in HOST_OPS:
+                failing_here = [(address, address + 4 * n - 1) for address in
+                                (share_address(d, instruction, share)
+                                 for share in range(instruction.shares))
+                                if self.hostmem.error_at(address, 4 * n)]
+            if failing_here:
+                outcome.index_open = True
+                stopping.append(instruction)
+                self._quiet_ranges(program[index + 1:], d, failing_here, outcome,
+                                   QUIET_ZERO_STROBES | QUIET_MAYBE_UNANSWERED)
+                outcome.executed.append((index, str(instruction),
+                                         "may fail as well, index left open"))
+            if op == OP_HLOAD and failing_here:
+                known[target] = False
+            elif op == OP_HLOAD:
                 value = [np.zeros(n, dtype=np.uint64), np.zeros(n, dtype=np.uint64)]
                 for share in range(instruction.shares):
                     address = share_address(d, instruction, share)
-                    if self.hostmem.error_at(address, 4 * n):
-                        raise AmbiguousTest("a second bus error races the first")
                     value[share] = bytes_to_words(self.hostmem.read(address, 4 * n))
                 slots[target] = value
                 known[target] = not self._load_is_free(d, instruction, n)
@@ -584,8 +650,8 @@ class MaskedCore:
                 self.hostmem.optional = True
                 try:
                     for share in range(instruction.shares):
-                        self.hostmem.write(share_address(d, instruction, share),
-                                           words_to_bytes(slots[instruction.a][share]))
+                        self._optional_write(share_address(d, instruction, share),
+                                             words_to_bytes(slots[instruction.a][share]))
                 finally:
                     self.hostmem.optional = saved
             elif not all(known[slot] for slot in sources) or \
@@ -617,7 +683,7 @@ class MaskedCore:
         return list(unmask(slots[instruction.a], q))
 
     @staticmethod
-    def _quiet_ranges(program, d, failing, outcome):
+    def _quiet_ranges(program, d, failing, outcome, flags):
         """Host ranges of the instructions given, kept quiet once a failing range answers in error.
 
         A range that meets the failing transfer's own cannot be told apart
@@ -636,3 +702,4 @@ class MaskedCore:
                     continue
                 for fail_low, fail_high in failing:
                     outcome.quiet.append((fail_low, fail_high, low, high))
+                    outcome.quiet_flags.append(flags)

@@ -6,7 +6,7 @@ import numpy as np
 
 from .block import (CONTEXT, REG_CONFIG, REG_ERROR, REG_ID, REG_RELEASE, REG_STATUS, RING_BASE,
                     RING_STRIDE, RINGS, Block)
-from .isa import OP_HLOAD, OP_HSTORE, STATUS_DESC_ERROR, STATUS_OK, Completion
+from .isa import OP_HLOAD, OP_HSTORE, STATUS_BUS_ERROR, STATUS_DESC_ERROR, STATUS_OK, Completion
 from .memory import AmbiguousTest
 from .msk import MaskedCore, MaskedDescriptor, MaskedOutcome, MaskUnit
 from .scenario import (TB_WATCH_HIGH_HI, TB_WATCH_HIGH_LO, TB_WATCH_LOW_HI, TB_WATCH_LOW_LO,
@@ -48,10 +48,13 @@ class MaskedBlock(Block):
         # Jobs of each reset period that may or may not have started, each of
         # which may take a keying more than the model's run
         self.open_starts = []
+        # Flags of each entry of quiet, in the same order
+        self.quiet_flags = []
         self.unit = MaskUnit(lanes, self._entropy_word)
         super().__init__(cores=1, lanes=lanes)
         self.core = MaskedCore(self.hostmem, self.unit)
         self.waiting = [False] * RINGS
+        self.after_error = [False] * RINGS
         self.completion_type = self._completion
         # Per reset period with masks left to timing: what the keys were when
         # that began, and the jobs since then
@@ -158,6 +161,8 @@ class MaskedBlock(Block):
     def _completion(self, tag, status, **fields):
         record = Completion(tag, status, **fields)
         last = self.core.last
+        if last.index_open:
+            record.index_known = False
         if status != STATUS_DESC_ERROR and not last.issued and not last.issue_unknown:
             # Nothing issued, so the count of cycles is zero
             record.cycles_known = True
@@ -167,10 +172,18 @@ class MaskedBlock(Block):
         fate = self.fate[ring_index]
         self.core.fate = fate
         self.core.waiting = self.waiting[ring_index]
+        self.core.after_error = self.after_error[ring_index]
         self.core.last = MaskedOutcome()
         self.core.prefetch = set()
+        listed = len(self.quiet)
         super()._fetch_and_run(ring_index)
         outcome = self.core.last
+        if len(self.quiet) - listed != len(outcome.quiet_flags):
+            raise ValueError("quiet ranges and their flags differ in number")
+        self.quiet_flags += outcome.quiet_flags
+        for entry, flags in outcome.drained_quiet:
+            self.quiet.append(entry)
+            self.quiet_flags.append(flags)
         if self.unit.free:
             self._count_free_job(outcome, fate, self.maybe[ring_index])
         elif fate != "reset" and not self.maybe[ring_index]:
@@ -185,6 +198,15 @@ class MaskedBlock(Block):
             self.log.append(f"    keys dropped after {self.unit.jobs} jobs"
                             + ("" if ended_ok else ", job not OK"))
             self.unit.drop()
+
+    def _check_fate(self, fate, outcome, host_writes, partial=False):
+        """A job that an abort meets while it drains after a bus error ends ABORTED too."""
+        if self.core.after_error:
+            if fate != "abort" or outcome.status != STATUS_BUS_ERROR or host_writes:
+                raise AmbiguousTest("an abort after a bus error meets a job that wrote host "
+                                    "memory for sure or did not fail")
+            return
+        super()._check_fate(fate, outcome, host_writes, partial)
 
     def _count_free_job(self, outcome, fate, maybe):
         window = self.windows[len(self.epochs) - 1]
@@ -256,14 +278,20 @@ class MaskedScenario(Scenario):
     def reseed_interval(self, value):
         self.write(REG_RESEED_INTERVAL, value)
 
-    def submit(self, ring, jobs, fate=None, partial=False, maybe=False, waiting=False):
+    def submit(self, ring, jobs, fate=None, partial=False, maybe=False, waiting=False,
+               after_error=False):
         """Queue jobs as the engine's scenario does.
 
         With waiting, the jobs are aborted before their first issue, while
         they wait for keys or behind the running job (fate must be "abort").
-        Invalid descriptors never start, so they may be queued with maybe
-        whatever the keys.
+        With after_error, the abort arrives after each job's bus error has
+        been answered and before the job has drained, so it ends ABORTED,
+        its writes are optional (partial must be set) and the ranges of its
+        later instructions stay quiet after the error. Invalid descriptors
+        never start, so they may be queued with maybe whatever the keys.
         """
+        if after_error and (fate != "abort" or not partial):
+            raise ValueError("after_error needs fate abort with partial writes")
         valid = any(job.descriptor.error() is None for job in jobs)
         if maybe and fate != "reset" and valid and not self.block.unit.free:
             raise AmbiguousTest("a job that may not be fetched leaves the keys unknown")
@@ -277,8 +305,10 @@ class MaskedScenario(Scenario):
                 for instruction in job.program if instruction.opcode in (OP_HLOAD, OP_HSTORE)))
                 for cycles, job in zip(extra, jobs)]
         self.block.waiting[ring] = waiting
+        self.block.after_error[ring] = after_error
         super().submit(ring, jobs, fate=fate, partial=partial, maybe=maybe)
         self.block.waiting[ring] = False
+        self.block.after_error[ring] = False
         self.pending_cycles[ring] += sum(extra)
 
     # Jobs and data
@@ -436,6 +466,12 @@ class MaskedScenario(Scenario):
 
     def write_vectors(self, folder):
         super().write_vectors(folder)
+        # The engine's four words and the flags of each range
+        with open(os.path.join(folder, "quiet.txt"), "w") as out:
+            for (failing_low, failing_high, low, high), flags in zip(self.block.quiet,
+                                                                    self.block.quiet_flags):
+                out.write(f"{failing_low:016x} {failing_high:016x} {low:016x} {high:016x} "
+                          f"{flags:x}\n")
         with open(os.path.join(folder, "meta.txt"), "w") as out:
             out.write(f"lanes {self.lanes}\nmax_cycles {self.max_cycles()}\nseed {self.seed}\n")
             if self.latency_range:
