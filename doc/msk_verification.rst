@@ -387,6 +387,62 @@ writes their vectors from the same case with one lane's mask streams.
        of the first beat run. No burst of the job's instructions is offered
        after the error response, the job ends ``BUS_ERROR`` with index 0, and
        jobs after it are exact
+   * - ``msk_bus_error_stop_exact``
+     - 2
+     - N = 1,024, q = 8,380,417, reads answered 12 cycles after their AR,
+       entropy offered in every cycle: ``HLOAD`` s2 (buffer 2), ``HLOAD`` s0
+       (buffer 0) and ``HSTORE`` s2 (buffer 1), with SLVERR on beat 0 or 15
+       of the first read burst of share 1 of the load of s0, answered 29
+       cycles after its AR (also 28 and 30). The store's AWs and beats
+       offered after the error response fail the quiet range and strobe
+       rules, and a job after it is exact
+   * - ``msk_bus_error_stop_exact_load``
+     - 2
+     - the same with ``HLOAD`` s1 (buffer 1) in place of the store, and a
+       store that waits for it
+   * - ``msk_bus_error_stop_late``
+     - 2
+     - the shapes of the two tests above with the error in burst 3 or 7 of
+       share 1, answered 30, 75, 120 or 160 cycles after its AR
+   * - ``msk_bus_error_stop_last``
+     - 2
+     - the same shapes with DECERR on the first or last beat of the last
+       burst of share 0, answered 12 to 200 cycles after its AR, so that
+       the failing burst ends share 0 and nothing of a later instruction
+       may follow it
+   * - ``msk_bus_error_stop_strobes``
+     - 2
+     - W taken half the time, so that a later store's AWs run ahead of its
+       beats: a load failing in share 0 or 1 (answered 100 to 400 cycles
+       after its AR) with a later store on the bus, and a store failing in
+       share 0 or 1 (answered 30 to 300 cycles after its last beat) with a
+       later store on the bus and a later load walking. The later store's
+       beats first offered after the error response carry no strobes and no
+       data, and the failing store still writes every beat not in error
+   * - ``msk_bus_error_stop_two``
+     - 2
+     - a store failing in burst 0 of share 0 and a later load failing in its
+       first beat, the load's error coming back first in four cases and
+       second in two. Nothing of the load or the instructions after it is
+       offered after the store's error response, nothing after the load
+       once its own error has come back, the store writes every beat not in
+       error, and the job ends ``BUS_ERROR`` (the index is not compared)
+   * - ``msk_bus_error_stop_rings``
+     - 2
+     - a job of ring 0 whose load fails beside a later store, with a job of
+       ring 5 rung 0 to 150 cycles after the first job's first data read,
+       so that its descriptor, program and seeds are read while the first
+       job fails and drains. Neither takes masks. The second job runs to its
+       end and is exact, and its bursts are not held by the first job's
+       quiet ranges
+   * - ``msk_bus_error_stop_abort``
+     - 2
+     - a load failing in share 1 (answered 40 cycles after its AR) between
+       an earlier store and a later store whose write responses come 1,500
+       cycles late, and ``ABORT`` 60 to 700 cycles after the failing AR,
+       while the job drains. The job ends ``ABORTED``, no burst of it starts
+       after the abort, nothing of the later store is offered after the
+       error response, and the ring's next job is exact
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
@@ -603,14 +659,32 @@ every burst at once. The specification sets no target for it.
 Status
 ------
 
-The model checks pass (26 of 26) and the vectors of every test build.
+The model checks pass (28 of 28) and the vectors of every test build.
 
-In ``make msk-top`` all 50 top-level runs (44 tests at LANES = 2 and
-4, six of them again at LANES = 1) pass in the simulator and in Verilator,
-with the checkers of every Mask unit and of the engine units it reuses
-(sequencer, compute pipeline, scratchpads, twiddle store, target ports,
-butterfly lanes, Montgomery multipliers) bound, and the two simulators agree
-on the last cycle and the trace of every one of them.
+Apart from the tests of the next paragraph, the 50 top-level runs of the
+last full ``make msk-top`` (44 tests at LANES = 2 and 4, six of them again at
+LANES = 1) passed in the simulator and in Verilator, with the checkers of
+every Mask unit and of the engine units it reuses (sequencer, compute
+pipeline, scratchpads, twiddle store, target ports, butterfly lanes,
+Montgomery multipliers) bound, and the two simulators agreed on the last
+cycle and the trace of every one of them.
+
+The block does not yet meet the rule of *Errors* that no later instruction
+issues after an error response and that a later instruction's write beats
+sent after it carry no strobes. With the strobe rule in the port checker we
+ran the bus-error, abort, smoke, ``msk_rings_abort``,
+``msk_rings_uncertain`` and ``msk_store_backpressure`` tests (26) in both
+simulators. ``msk_bus_error_stop_share1``, ``msk_bus_error_stop_store``,
+``msk_bus_error_stop_program``, ``msk_bus_error_stop_exact``,
+``msk_bus_error_stop_exact_load``, ``msk_bus_error_stop_late``,
+``msk_bus_error_stop_strobes``, ``msk_bus_error_stop_two``,
+``msk_bus_error_stop_rings`` and ``msk_bus_error_stop_abort`` fail in both,
+on the same cycle, each on an AR, AW or W beat of a later instruction after
+the error response (in ``msk_bus_error_stop_abort`` a burst of the later
+store 1,174 cycles after the error, after the abort). They are known
+failures. The other 16 pass in both, ``msk_bus_error_stop_walk`` and
+``msk_bus_error_stop_last`` among them, and the two simulators agree on
+their traces.
 ``msk_abort_bursts``, ``msk_long_load_l4`` and ``msk_reset_mid_job`` hold the
 read data until 16 (or 12) read bursts are outstanding. They failed while a
 masked load reserved its beats in a target port of 32 landing entries, which
