@@ -120,7 +120,8 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`) gives 2,443,212 cells (486,127 registers) besides the RAM
+(`make synth`, run on commit a04c58c, whose engine RTL is that of this
+release) gives 2,443,212 cells (486,127 registers) besides the RAM
 macros. Every unit meets the clock, the DMA with the least to spare (19 ps,
 on the path from the sequencer's command queue through the DMA's acceptance),
 and the estimate of the whole is met with 54 ps to spare. Every reset pin is timed for
@@ -133,18 +134,18 @@ counts every instance of its unit.
 
 | unit | cells | worst slack (ps) | reset registers | recovery (ps) | removal (ps) |
 |---|---|---|---|---|---|
-| lane | 486,272 | +610 | 1,632 | +2,422 | +57 |
-| compute pipeline | 235,656 | +754 | 7,400 | +2,422 | +57 |
-| sequencer | 94,280 | +392 | 2,928 | +2,422 | +57 |
-| scratchpad | 26,824 | +1,009 | 64 | +2,422 | +57 |
-| twiddle store | 632,608 | +830 | 272 | +2,422 | +57 |
-| mover | 102,528 | +454 | 704 | +2,413 | +48 |
-| key port | 146,016 | +625 | 1,272 | +2,413 | +48 |
-| core, rest | 9,165 | +1,357 | 648 | +2,422 | +57 |
-| network | 233,185 | +574 | 1,387 | +2,413 | +52 |
+| lane | 486,272 | +610 | 1,632 | +2,428 | +57 |
+| compute pipeline | 235,656 | +754 | 7,400 | +2,428 | +57 |
+| sequencer | 94,280 | +392 | 2,928 | +2,428 | +57 |
+| scratchpad | 26,824 | +1,009 | 64 | +2,428 | +57 |
+| twiddle store | 632,608 | +830 | 272 | +2,428 | +57 |
+| mover | 102,528 | +454 | 704 | +2,420 | +48 |
+| key port | 146,016 | +625 | 1,272 | +2,420 | +48 |
+| core, rest | 9,165 | +1,357 | 648 | +2,428 | +57 |
+| network | 233,185 | +574 | 1,387 | +2,420 | +48 |
 | key memory | 383,747 | +267 | 33,560 | +2,420 | +48 |
 | DMA | 67,199 | +19 | 5,016 | +2,386 | +75 |
-| dispatcher | 19,188 | +335 | 903 | +2,420 | +48 |
+| dispatcher | 19,186 | +338 | 903 | +2,420 | +48 |
 | host registers | 6,493 | +809 | 1,351 | +2,420 | +48 |
 
 Every block is laid out alone from the one flow configuration and SDC in
@@ -153,9 +154,11 @@ cells where its size allows. All seventeen blocks route every net with no
 router violation, meet setup and hold at the slow (WC) and fast (BC) corners
 at 400 MHz with their reset pins timed, and are proved equal to their RTL.
 The figures of the three blocks' tables are from one `make pnr` of all 41
-blocks. The sequencer and the four DMA blocks of the engine changed after that
-run and were laid out again on the tree of this release (`make pnr-block`),
-with the Mask sequencer; every other block's RTL is the same as in that run. Slacks are in ps.
+blocks on commit 443be53. The sequencer and the four DMA blocks of the engine
+changed after that run and were laid out again, one at a time, on commit
+a04c58c (`make pnr-block`), with the Mask sequencer. Every other engine
+block's RTL is the same in both runs and in this release. The layout
+document gives each row's commit. Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
@@ -177,9 +180,10 @@ with the Mask sequencer; every other block's RTL is the same as in that run. Sla
 | key bank, 2 RAM macros | default | 23,346 | 1,005 | 74 | 1,537 | 19 |
 | dispatcher | CORES = 8 | 19,752 | 734 | 73 | 1,160 | 33 |
 
-The synthesized netlist of CORES = 1, LANES = 2 (681,903 cells) passes
+The synthesized netlist of CORES = 1, LANES = 2 (685,455 cells) passes
 `job_n64` in the simulator and, started from unknown state, leaves reset with
-every valid, ready, irq and AXI handshake output known (`make gate`).
+every valid, ready, irq and AXI handshake output known (`make gate-test` and
+`make gate-reset`, both in `make gate`, run on commit a04c58c).
 
 ## Known issues
 
@@ -309,8 +313,8 @@ response.
 | proofs: read landing of the DMA, constant time, the lane's reducer at 12 bits | pass; a bounded proof states its depth | 29 of 29 tasks pass with no bound: the read landing by k-induction at three and four bursts in flight, constant time composed at the top (checked by a task of its own) from two-copy miters of the control unit, table store, tile buffer, key FIFO, output buffer, DMA and MAC array (at MACS = 8, 16 and 32 with its lanes and stores) by signal correspondence, the lane's stages from any state and its reducer for every accumulated V up to the 32-term bound | `make formal` |
 | planted faults, 30 rows drawn across the RNS units | all killed, at most two waived over the whole table | 21 killed, 4 proved equivalent (`dv/mutants/equivalent.txt`), 5 left the table: 4 do not build, and the line of M53 (a compressor of the lane) went with the compressor module | `make mutants` |
 
-Synthesis of MACS = 16 at 400 MHz at the ASAP7 slow corner (`make synth-rns`)
-gives 300,578 cells (43,590 registers) besides the register-file macros of the
+Synthesis of MACS = 16 at 400 MHz at the ASAP7 slow corner (`make synth-rns`,
+run on commit a04c58c) gives 300,578 cells (43,590 registers) besides the register-file macros of the
 table store, tile buffer, key FIFO and output buffer. Every unit meets the
 clock, and the estimate of the whole with layout wires meets it with 357 ps
 to spare. Every reset pin is timed for recovery and removal as in the
@@ -336,8 +340,9 @@ the array's own logic as a block of its own, with the sixteen lanes cut out
 and their pins made ports of the block. All nine blocks route every net with
 no router violation, meet setup and hold at the slow (WC) and fast (BC)
 corners at 400 MHz with their reset pins timed, and are proved equal to their
-RTL (the array with its lanes as boxes compared at their pins). Slacks are
-in ps.
+RTL (the array with its lanes as boxes compared at their pins). The figures
+are from the `make pnr` of commit 443be53, and no RNS source has changed
+since. Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
@@ -353,7 +358,8 @@ in ps.
 
 The synthesized netlist of MACS = 8 (191,341 cells) passes `rns_macs8` in
 the simulator and, started from unknown state, leaves reset with every valid,
-ready, irq and AXI handshake output known (`make gate`).
+ready, irq and AXI handshake output known (`make gate-rns-test` and
+`make gate-rns-reset`, both in `make gate`, run on commit a04c58c).
 
 ### Known issues
 
@@ -362,9 +368,9 @@ ready, irq and AXI handshake output known (`make gate`).
   control unit and the DMA (the DMA's request readies into the control unit
   and the ring engine's control-port command) have been among the narrowest
   of the estimate of the whole in `make synth-rns`. Laid out together
-  once outside `make pnr`, with the other units as boxes (43,419 cells,
-  `make pnr-block PNR_BLOCK=apy_rns_ctrl_dma`), the two units meet the clock
-  with 609 ps to spare at WC, on a path from a boxed unit into the control
+  outside `make pnr`, with the other units as boxes (43,419 cells,
+  `make pnr-block PNR_BLOCK=apy_rns_ctrl_dma`, last run on commit a04c58c),
+  the two units meet the clock with 609 ps to spare at WC, on a path from a boxed unit into the control
   unit, so neither path fails in layout. The proof of that block ended
   without an answer at the reset synchronizer, whose copies of the last
   stage find no partner in the reference, and no block of `make pnr` holds
