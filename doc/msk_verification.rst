@@ -62,8 +62,6 @@ Some outcomes depend on timing, and unless a test leaves its masks to timing
   reset follows.
 * A job whose program or seeds an earlier job of the same run may still
   write, because those are read ahead.
-* A second failing transfer among the instructions that may issue before a
-  bus error returns.
 
 After a failing transfer, the instructions up to the first one that waits for
 it (by slot, buffer or mask order) may have issued before the error response,
@@ -76,7 +74,25 @@ issued before or not, and for a program or seed error no burst of any
 instruction. The model lists each such host range in ``quiet.txt`` with the
 range of the failing transfer (the failing share, program beat or seed table).
 A range that meets the failing transfer's own is left out, because the bus
-cannot tell the two apart.
+cannot tell the two apart. For a data transfer the line also asks for zero
+strobes and zero data on the later instruction's write beats first offered
+after the error response. The specification does not say which instructions
+are later than a program or seed transfer, so those lines leave the strobes
+open.
+
+A transfer among the instructions that may issue can fail as well, and its
+error may come back before or after the first one. The model then leaves the
+completion's instruction index open, because the specification does not say
+which of the two it names, and ends the instructions that may issue at the
+first one that waits for either. The host ranges after the second transfer
+go into ``quiet.txt`` with its own failing range too, marked so that the
+testbench does not require its error, since that transfer may never issue.
+Such a store's beats are all optional, the ones in error included.
+
+An abort that arrives after a job's error response and before the job has
+drained ends the job ``ABORTED``. A test says so with ``after_error`` on an
+aborted submission. All the job's writes are then optional, and the quiet
+ranges of its later instructions stay in force.
 
 A job whose start is open may drop the keys when it ends, so the entropy list
 of its reset period holds one spare keying for each such job.
@@ -178,6 +194,9 @@ Checks of the model
    * - descriptor, instructions, errors, registers, completion record
      - every ``DESC_ERROR`` and ``ILLEGAL`` kind, the field layout, bus errors
        in each transfer, a bus error with an illegal instruction behind it,
+       a second load or store that may fail behind a failing one (index
+       open, its quiet ranges marked, its beats optional), the strobe flags
+       of program errors, an abort while a job drains after a bus error,
        register values, the record's words and cycle count
    * - vectors
      - every Mask test case builds and its files parse
@@ -225,7 +244,8 @@ end on the same cycle and write the same trace in both.
        reset period), no AR or AW to a range of ``quiet.txt`` first offered
        in a cycle after an error response to its failing range (an address
        offered in that cycle or before may still be taken), every listed
-       failing range answered in error, and each completion's cycle count (``PERF`` lines
+       failing range answered in error unless marked otherwise, write
+       strobes (below), and each completion's cycle count (``PERF`` lines
        and groups of jobs that must take equal counts), and every beat of
        ``sums.txt``: each word of a share in [0, q), with share 1 the two
        words summing to the listed value mod q, and every listed beat written
@@ -238,8 +258,9 @@ end on the same cycle and write the same trace in both.
 Each test's folder holds, besides the engine's files, ``entropy.txt`` (the
 words of each reset period, how many its finished jobs used, and any limit
 from its start), ``shares.txt`` (the share 0 and share 1 regions of every
-transfer with shares = 2), ``quiet.txt`` (a failing range and a range kept
-quiet once it has been answered in error, a pair a line), ``sums.txt`` (the stored beats whose masks are
+transfer with shares = 2), ``quiet.txt`` (a failing range, a range kept
+quiet once it has been answered in error, and flags, a line each: bit 0 asks
+for zero strobes, bit 1 lets the failing range go unanswered), ``sums.txt`` (the stored beats whose masks are
 left to timing, each with its modulus and, for two shares, the share sums of
 its words) and ``figures.txt`` (the jobs of each figure,
 and for a store-rate figure its address range and write beats). A cycle watchdog ends a test at
@@ -249,8 +270,22 @@ the model's cycle budget. The testbench registers above the engine's are
 ``0x10050`` (cycle group: job tag bits [23:0] in [31:8], group in [7:0]) and
 ``0x10054`` (read mark: writing 1 arms it for the address range last written
 to the watch registers, and bit 31 reads 1 once an AR handshake in that range
-has been seen). A script times a register access from a job's first data
-read by polling the read mark and then waiting.
+has been seen) and ``0x10058`` (entropy offer: the percentage of free cycles
+in which the source offers a word, 70 unless written). A script times a
+register access from a job's first data read by polling the read mark and
+then waiting.
+
+The port checker's strobe rule follows *Host memory traffic* and *Errors*.
+Every W beat shows ``WSTRB`` all ones or zero, and a beat with zero strobes
+carries zero data. A beat of a burst to a range of ``quiet.txt`` that asks
+for zero strobes must show zero strobes once it is first offered in a cycle
+after the error response to its failing range. A beat offered in that cycle
+or before keeps what it showed, so it must show all ones like every other
+beat. Zero strobes elsewhere are allowed only once an abort has begun in the
+reset period, counted from the start of the register write, because the
+block may act on the abort before the write's response. The host memory model
+writes no byte of a zero-strobe beat, and the write checker counts such a
+beat without comparing it, so no expected buffer contents depend on it.
 
 The share-separation rule for storage inside the block (no register, buffer
 entry or RAM word holds share 1 of a coefficient right after share 0) cannot
@@ -352,6 +387,62 @@ writes their vectors from the same case with one lane's mask streams.
        of the first beat run. No burst of the job's instructions is offered
        after the error response, the job ends ``BUS_ERROR`` with index 0, and
        jobs after it are exact
+   * - ``msk_bus_error_stop_exact``
+     - 2
+     - N = 1,024, q = 8,380,417, reads answered 12 cycles after their AR,
+       entropy offered in every cycle: ``HLOAD`` s2 (buffer 2), ``HLOAD`` s0
+       (buffer 0) and ``HSTORE`` s2 (buffer 1), with SLVERR on beat 0 or 15
+       of the first read burst of share 1 of the load of s0, answered 29
+       cycles after its AR (also 28 and 30). The store's AWs and beats
+       offered after the error response fail the quiet range and strobe
+       rules, and a job after it is exact
+   * - ``msk_bus_error_stop_exact_load``
+     - 2
+     - the same with ``HLOAD`` s1 (buffer 1) in place of the store, and a
+       store that waits for it
+   * - ``msk_bus_error_stop_late``
+     - 2
+     - the shapes of the two tests above with the error in burst 3 or 7 of
+       share 1, answered 30, 75, 120 or 160 cycles after its AR
+   * - ``msk_bus_error_stop_last``
+     - 2
+     - the same shapes with DECERR on the first or last beat of the last
+       burst of share 0, answered 12 to 200 cycles after its AR, so that
+       the failing burst ends share 0 and nothing of a later instruction
+       may follow it
+   * - ``msk_bus_error_stop_strobes``
+     - 2
+     - W taken half the time, so that a later store's AWs run ahead of its
+       beats: a load failing in share 0 or 1 (answered 100 to 400 cycles
+       after its AR) with a later store on the bus, and a store failing in
+       share 0 or 1 (answered 30 to 300 cycles after its last beat) with a
+       later store on the bus and a later load walking. The later store's
+       beats first offered after the error response carry no strobes and no
+       data, and the failing store still writes every beat not in error
+   * - ``msk_bus_error_stop_two``
+     - 2
+     - a store failing in burst 0 of share 0 and a later load failing in its
+       first beat, the load's error coming back first in four cases and
+       second in two. Nothing of the load or the instructions after it is
+       offered after the store's error response, nothing after the load
+       once its own error has come back, the store writes every beat not in
+       error, and the job ends ``BUS_ERROR`` (the index is not compared)
+   * - ``msk_bus_error_stop_rings``
+     - 2
+     - a job of ring 0 whose load fails beside a later store, with a job of
+       ring 5 rung 0 to 150 cycles after the first job's first data read,
+       so that its descriptor, program and seeds are read while the first
+       job fails and drains. Neither takes masks. The second job runs to its
+       end and is exact, and its bursts are not held by the first job's
+       quiet ranges
+   * - ``msk_bus_error_stop_abort``
+     - 2
+     - a load failing in share 1 (answered 40 cycles after its AR) between
+       an earlier store and a later store whose write responses come 1,500
+       cycles late, and ``ABORT`` 60 to 700 cycles after the failing AR,
+       while the job drains. The job ends ``ABORTED``, no burst of it starts
+       after the abort, nothing of the later store is offered after the
+       error response, and the ring's next job is exact
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
@@ -568,14 +659,32 @@ every burst at once. The specification sets no target for it.
 Status
 ------
 
-The model checks pass (26 of 26) and the vectors of every test build.
+The model checks pass (28 of 28) and the vectors of every test build.
 
-In ``make msk-top`` all 50 top-level runs (44 tests at LANES = 2 and
-4, six of them again at LANES = 1) pass in the simulator and in Verilator,
-with the checkers of every Mask unit and of the engine units it reuses
-(sequencer, compute pipeline, scratchpads, twiddle store, target ports,
-butterfly lanes, Montgomery multipliers) bound, and the two simulators agree
-on the last cycle and the trace of every one of them.
+Apart from the tests of the next paragraph, the 50 top-level runs of the
+last full ``make msk-top`` (44 tests at LANES = 2 and 4, six of them again at
+LANES = 1) passed in the simulator and in Verilator, with the checkers of
+every Mask unit and of the engine units it reuses (sequencer, compute
+pipeline, scratchpads, twiddle store, target ports, butterfly lanes,
+Montgomery multipliers) bound, and the two simulators agreed on the last
+cycle and the trace of every one of them.
+
+The block does not yet meet the rule of *Errors* that no later instruction
+issues after an error response and that a later instruction's write beats
+sent after it carry no strobes. With the strobe rule in the port checker we
+ran the bus-error, abort, smoke, ``msk_rings_abort``,
+``msk_rings_uncertain`` and ``msk_store_backpressure`` tests (26) in both
+simulators. ``msk_bus_error_stop_share1``, ``msk_bus_error_stop_store``,
+``msk_bus_error_stop_program``, ``msk_bus_error_stop_exact``,
+``msk_bus_error_stop_exact_load``, ``msk_bus_error_stop_late``,
+``msk_bus_error_stop_strobes``, ``msk_bus_error_stop_two``,
+``msk_bus_error_stop_rings`` and ``msk_bus_error_stop_abort`` fail in both,
+on the same cycle, each on an AR, AW or W beat of a later instruction after
+the error response (in ``msk_bus_error_stop_abort`` a burst of the later
+store 1,174 cycles after the error, after the abort). They are known
+failures. The other 16 pass in both, ``msk_bus_error_stop_walk`` and
+``msk_bus_error_stop_last`` among them, and the two simulators agree on
+their traces.
 ``msk_abort_bursts``, ``msk_long_load_l4`` and ``msk_reset_mid_job`` hold the
 read data until 16 (or 12) read bursts are outstanding. They failed while a
 masked load reserved its beats in a target port of 32 landing entries, which
