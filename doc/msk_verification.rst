@@ -443,6 +443,22 @@ writes their vectors from the same case with one lane's mask streams.
        while the job drains. The job ends ``ABORTED``, no burst of it starts
        after the abort, nothing of the later store is offered after the
        error response, and the ring's next job is exact
+   * - ``msk_bus_error_next_job``
+     - 2
+     - a job failing with SLVERR on its first data read, a long job of
+       two-share loads at N = 4,096 (reads answered 120 cycles after their
+       AR) that ends with two loads, and a transform job in the failing
+       job's job slot rung 200 to 296 cycles after the AR of the long job's
+       last read burst, so that its descriptor comes back around the long
+       job's end. The transform job is exact, in both job slots
+   * - ``msk_bus_error_next_job_seed``
+     - 2
+     - the same shape with the last job's seeds answered 600 to 12,000
+       cycles after their AR and its first program beat answered SLVERR,
+       after a failing or a good job, rung during the long job's last load
+       or with the other two. It ends ``BUS_ERROR`` with index 0 and offers
+       no burst of an instruction. A last round fails the second program
+       beat instead, while the loads and the store of the first may issue
    * - ``msk_abort_bursts``
      - 2
      - abort with 16 bursts outstanding (reads held, writes held, mixed)
@@ -685,6 +701,18 @@ store 1,174 cycles after the error, after the abort). They are known
 failures. The other 16 pass in both, ``msk_bus_error_stop_walk`` and
 ``msk_bus_error_stop_last`` among them, and the two simulators agree on
 their traces.
+``msk_bus_error_next_job`` passes in both simulators. In every one of its
+13 rounds the seed AR of the job after the long one came 3 to 64 cycles
+before its program AR, so the rounds never reach the order in which that
+job's program read is issued before its seed read. The block reads a job's
+seeds once its descriptor is in and its program only when it starts, and
+the host port answers reads in order, so a program transfer cannot be
+answered while an earlier seed read of the same job is outstanding either.
+``msk_bus_error_next_job_seed`` passes its first six rounds in both
+simulators (seed AR 3 to 19,974 cycles before the program AR) and fails in
+the last, in both on the same cycle, on the rule above: share 1 of the load
+of the first program beat is requested 153 cycles after the error response
+of the second beat. It is a known failure.
 ``msk_abort_bursts``, ``msk_long_load_l4`` and ``msk_reset_mid_job`` hold the
 read data until 16 (or 12) read bursts are outstanding. They failed while a
 masked load reserved its beats in a target port of 32 landing entries, which
