@@ -310,7 +310,10 @@ An error response of command f of job j sets the cut bits in row f of
 ``after_q``, and an error on the job's seed read sets all six. A command
 taken in the cycle of an error response of its job, or while the flag is set,
 is cut as it is taken. A cut therefore stays made for as long as its command
-is in the DMA, whatever comes back later. If a newer command fails first and
+is in the DMA, whatever comes back later. Each walk also keeps its cut in a
+register of its own until it ends, and so does a command that waits at the
+head of the queue with its share 0 gone, whose share 1 then starts its walk
+cut. If a newer command fails first and
 an older one later, the older one's row holds the newer command and every
 command after it, so the second error only adds cuts. From then on the newer
 failing command is cut too, and only the older one's transfer goes on.
@@ -356,8 +359,9 @@ From cycle C + 1 the halves treat a cut command as follows:
   beat already offered keeps its value, and the failing command's beats keep
   their data.
 - A cut command's notice carries no error, also where its own response had
-  one. A store's notice is checked as it is queued and a load's as it
-  leaves the pending flits.
+  one. The error bit is cleared as the notice enters the DMA's output
+  register to its target port, so a notice leaving from cycle C + 2 on
+  carries no error if cycle C's response cut its command.
 
 For example, take a job with ``HLOAD s2``, ``HLOAD s0`` and ``HSTORE s2``,
 all of two shares, at N = 1,024 and LANES = 2. The write half takes the store
