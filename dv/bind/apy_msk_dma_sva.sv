@@ -4,7 +4,9 @@
 // register, and fails when an element goes from share 0 of a beat straight to
 // share 1 of the same beat, or holds data while its tag says it is empty. The
 // tags also follow every beat and ask to its target port, whose landing FIFO
-// must never take share 1 of a beat after share 0 of it.
+// must never take share 1 of a beat after share 0 of it. It also keeps its own
+// take order of each job's commands and the cuts that the error responses
+// make, and checks the DMA's cuts, its offers and its W beats against them.
 // Some ports are whole structs of which the checker reads a few fields, and
 // rst_n feeds both the checker's flops and disable iff.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -99,12 +101,43 @@ module apy_msk_dma_sva
     input logic           [                5:0]             asked,
     // early bus-error report
     input logic           [                1:0]             m_axi_rresp,
+    input logic                                             m_axi_rlast,
     input logic                                             m_axi_rvalid,
     input logic           [                1:0]             m_axi_bresp,
     input logic                                             m_axi_bvalid,
     input logic                                             dma_core_abort_done,
     input logic                                             core_dma_abort_job_id,
-    input logic           [                1:0]             dma_core_bus_error
+    input logic           [                1:0]             dma_core_bus_error,
+    // commands of each job and their cuts
+    input logic                                             cmd_first_take,
+    input logic                                             cmd_job,
+    input logic           [                2:0]             cmd_index,
+    input logic           [                1:0]             seed_take,
+    input logic                                             core_dma_abort_valid,
+    input logic           [                1:0]             job_stop,
+    input logic           [                1:0]             job_halt,
+    input logic           [                1:0][       5:0] cut,
+    input logic           [                1:0]             failed,
+    input logic                                             rd_walk_cmd,
+    input logic                                             rd_walk_job,
+    input logic           [                2:0]             rd_walk_index,
+    input logic                                             rd_bare_push,
+    input logic                                             route_cmd,
+    input logic                                             route_job,
+    input logic           [                2:0]             route_index,
+    input logic                                             wr_walk_cmd,
+    input logic                                             wr_walk_job,
+    input logic           [                2:0]             wr_walk_index,
+    input logic                                             wr_aw_pop,
+    input logic                                             issue_cmd,
+    input logic                                             issue_job,
+    input logic           [                2:0]             issue_index,
+    input logic                                             w_head_cmd,
+    input logic                                             w_head_job,
+    input logic           [                2:0]             w_head_index,
+    input logic                                             b_head_cmd,
+    input logic                                             b_head_job,
+    input logic           [                2:0]             b_head_index
 );
 
   typedef struct packed {
@@ -407,6 +440,7 @@ module apy_msk_dma_sva
       pending_push_tag[p] = '{valid: 1'b1, share: r_share, beat: r_beat};
       if (zero_fire && (p == 1))
         pending_push_tag[p] = '{valid: 1'b1, share: 1'b1, beat: zero_beat};
+      if (rd_bare_push) pending_push_tag[p] = '0;
     end
   end
 
@@ -454,6 +488,236 @@ module apy_msk_dma_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         port_beat[p] && out_tag_q[p].share |-> !port_share0_q[p][out_tag_q[p].beat])
     else $error("a target port took share 1 of a beat after share 0 of it");
+  end
+
+  // Commands of each job and their cuts. A command is known by its job_id and
+  // tag index, 0 for the program fetch and 1 to 5 for the DMA entries, and is
+  // live from its take until its notice leaves or its job's abort is done.
+  // Take stamps order the live commands. An error response on R or B cuts
+  // the live commands of its job taken after the failing one (all of them
+  // for a seed read), and a command taken in the cycle of an error of its job
+  // or while its job is flagged is cut as it is taken.
+  localparam int unsigned CMDS = 6;
+  localparam int unsigned ORDER = 64;
+
+  typedef struct packed {
+    logic       ctl;
+    logic       cmd;
+    logic       seed;
+    logic       job;
+    logic [2:0] index;
+  } ident_t;
+
+  logic [1:0][CMDS-1:0] live_q;
+  logic [1:0][CMDS-1:0] model_cut_q;
+  logic [1:0][CMDS-1:0] model_cut_past_q;
+  logic [1:0] job_halt_past_q;
+  logic [1:0] model_failed_q;
+  int unsigned stamp_q[2][CMDS];
+  int unsigned take_count_q;
+  logic abort_job_q;
+  logic [1:0] error_now;
+  logic [1:0][CMDS-1:0] error_cuts;
+  logic [1:0][CMDS-1:0] notice_out;
+
+  // Bursts in the order of their AR and AW offers, popped by R and by W and B
+  ident_t ar_ident_q;
+  ident_t aw_ident_q;
+  ident_t read_order_q[ORDER];
+  ident_t write_order_q[ORDER];
+  int unsigned read_push_q;
+  int unsigned read_pop_q;
+  int unsigned write_push_q;
+  int unsigned w_pop_q;
+  int unsigned b_pop_q;
+  ident_t r_ident;
+  ident_t w_ident;
+  ident_t b_ident;
+  logic ar_wait_q;
+  logic aw_wait_q;
+  logic w_wait_q;
+  logic ar_new;
+  logic aw_new;
+  logic w_new;
+
+  assign ar_new = m_axi_arvalid && !ar_wait_q;
+  assign aw_new = m_axi_awvalid && !aw_wait_q;
+  assign w_new = m_axi_wvalid && !w_wait_q;
+  assign r_ident = read_order_q[read_pop_q%ORDER];
+  assign w_ident = write_order_q[w_pop_q%ORDER];
+  assign b_ident = write_order_q[b_pop_q%ORDER];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_wait_q    <= 1'b0;
+      aw_wait_q    <= 1'b0;
+      w_wait_q     <= 1'b0;
+      ar_ident_q   <= '0;
+      aw_ident_q   <= '0;
+      read_push_q  <= 0;
+      read_pop_q   <= 0;
+      write_push_q <= 0;
+      w_pop_q      <= 0;
+      b_pop_q      <= 0;
+    end else begin
+      ar_wait_q <= m_axi_arvalid && !m_axi_arready;
+      aw_wait_q <= m_axi_awvalid && !m_axi_awready;
+      w_wait_q  <= m_axi_wvalid && !m_axi_wready;
+      if (rd_burst_fire) begin
+        ar_ident_q <= '{
+            ctl: rd_current.kind == READ_CTL,
+            cmd: rd_current.kind inside {READ_PROG, READ_LOAD},
+            seed: rd_current.kind == READ_SEED,
+            job: rd_current.job_id,
+            index: rd_current.tag[2:0]
+        };
+      end
+      if (wr_aw_pop) aw_ident_q <= '{ctl: !issue_cmd, cmd: issue_cmd, seed: 1'b0, job: issue_job,
+                                     index: issue_index};
+      if (ar_new) begin
+        read_order_q[read_push_q%ORDER] <= ar_ident_q;
+        read_push_q <= read_push_q + 1;
+      end
+      if (m_axi_rvalid && m_axi_rlast && (read_pop_q != read_push_q)) read_pop_q <= read_pop_q + 1;
+      if (aw_new) begin
+        write_order_q[write_push_q%ORDER] <= aw_ident_q;
+        write_push_q <= write_push_q + 1;
+      end
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) w_pop_q <= w_pop_q + 1;
+      if (m_axi_bvalid) b_pop_q <= b_pop_q + 1;
+    end
+  end
+
+  // Error responses of this cycle and the commands they cut
+  always_comb begin
+    error_now  = '0;
+    error_cuts = '0;
+    if (m_axi_rvalid && m_axi_rresp[1] && (read_pop_q != read_push_q) && (r_ident.cmd || r_ident.seed)
+        && !job_stop[r_ident.job]) begin
+      error_now[r_ident.job] = 1'b1;
+      for (int unsigned k = 0; k < CMDS; k++) begin
+        if (live_q[r_ident.job][k] && (r_ident.seed
+            || (stamp_q[r_ident.job][k] > stamp_q[r_ident.job][r_ident.index]))) begin
+          error_cuts[r_ident.job][k] = 1'b1;
+        end
+      end
+    end
+    if (m_axi_bvalid && m_axi_bresp[1] && !b_ident.ctl && !job_stop[b_ident.job]) begin
+      error_now[b_ident.job] = 1'b1;
+      for (int unsigned k = 0; k < CMDS; k++) begin
+        if (live_q[b_ident.job][k] && (stamp_q[b_ident.job][k] > stamp_q[b_ident.job][b_ident.index]))
+          error_cuts[b_ident.job][k] = 1'b1;
+      end
+    end
+  end
+
+  // Notices leaving for the target ports, seeds' left out
+  always_comb begin
+    notice_out = '0;
+    for (int unsigned p = 0; p < SHARES; p++) begin
+      if (dma_core_req_valid[p] && (dma_core_req_flit[p].hdr.ftype == FLIT_NOTICE)
+          && (dma_core_req_flit[p].hdr.tag[2:0] < 3'(CMDS))) begin
+        notice_out[dma_core_req_flit[p].hdr.job_id][dma_core_req_flit[p].hdr.tag[2:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      model_cut_q <= '0;
+      model_cut_past_q <= '0;
+      job_halt_past_q <= '0;
+      model_failed_q <= '0;
+      take_count_q <= 0;
+      abort_job_q <= 1'b0;
+      for (int unsigned j = 0; j < 2; j++) begin
+        for (int unsigned k = 0; k < CMDS; k++) stamp_q[j][k] <= 0;
+      end
+    end else begin
+      model_cut_past_q <= model_cut_q;
+      job_halt_past_q <= job_halt;
+      model_cut_q <= model_cut_q | error_cuts;
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (error_now[j]) model_failed_q[j] <= 1'b1;
+        else if (seed_take[j]) model_failed_q[j] <= 1'b0;
+      end
+      live_q <= live_q & ~notice_out;
+      if (core_dma_abort_valid) abort_job_q <= core_dma_abort_job_id;
+      if (dma_core_abort_done) live_q[abort_job_q] <= '0;
+      if (cmd_first_take && (cmd_index < 3'(CMDS))) begin
+        live_q[cmd_job][cmd_index] <= 1'b1;
+        stamp_q[cmd_job][cmd_index] <= take_count_q + 1;
+        take_count_q <= take_count_q + 1;
+        model_cut_q[cmd_job][cmd_index] <= model_failed_q[cmd_job] || error_now[cmd_job];
+      end
+    end
+  end
+
+  // No two commands of a job in the DMA share an index, and every record in
+  // flight names a live command
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_first_take |-> (cmd_index < 3'(CMDS)) && !live_q[cmd_job][cmd_index])
+  else $error("command taken with the index of a live command of its job");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rd_walk_cmd || live_q[rd_walk_job][rd_walk_index])
+      && (!route_cmd || live_q[route_job][route_index])
+      && (!wr_walk_cmd || live_q[wr_walk_job][wr_walk_index])
+      && (!issue_cmd || live_q[issue_job][issue_index])
+      && (!w_head_cmd || live_q[w_head_job][w_head_index])
+      && (!b_head_cmd || live_q[b_head_job][b_head_index]))
+  else $error("a walk, burst or route of a command no longer live");
+
+  // The DMA's flag and cuts are the model's, and a live command's cut only grows
+  for (genvar j = 0; j < 2; j++) begin : g_cut
+    assert property (@(posedge clk) disable iff (!rst_n) failed[j] == model_failed_q[j])
+    else $error("bus-error flag of job %0d differs from the error responses", j);
+
+    for (genvar k = 0; k < CMDS; k++) begin : g_command
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_q[j][k] |-> (cut[j][k] == model_cut_q[j][k]))
+      else $error("cut of command %0d of job %0d differs from the error responses", k, j);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_q[j][k] && cut[j][k] && !(cmd_first_take && (cmd_job == j) && (cmd_index == k))
+          |=> cut[j][k])
+      else $error("cut of command %0d of job %0d undone", k, j);
+    end
+  end
+
+  // No AR or AW of a cut command is offered, which includes every burst not
+  // yet offered in the cycle of the error response
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_new && ar_ident_q.cmd |-> !model_cut_q[ar_ident_q.job][ar_ident_q.index])
+  else $error("AR of a cut command offered after its job's error response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_new && aw_ident_q.cmd |-> !model_cut_q[aw_ident_q.job][aw_ident_q.index])
+  else $error("AW of a cut command offered after its job's error response");
+
+  // A cut command's W beats first offered after the error response are zero,
+  // and a beat without strobes belongs to a cut command or a halted job
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_new && w_ident.cmd && model_cut_q[w_ident.job][w_ident.index] |->
+      (m_axi_wstrb == '0) && (m_axi_wdata == '0))
+  else $error("W beat of a cut command with strobes or data");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_new && w_ident.cmd && (m_axi_wstrb == '0) |->
+      model_cut_q[w_ident.job][w_ident.index] || job_halt_past_q[w_ident.job])
+  else $error("W beat of a live command without strobes");
+
+  assert property (@(posedge clk) disable iff (!rst_n) w_new |-> (m_axi_wstrb == '0) || (m_axi_wstrb == '1))
+  else $error("W beat with some strobes");
+
+  // A cut command's notice carries no error, once the cut is a cycle old
+  for (genvar p = 0; p < SHARES; p++) begin : g_cut_notice
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_core_req_valid[p] && (dma_core_req_flit[p].hdr.ftype == FLIT_NOTICE)
+        && (dma_core_req_flit[p].hdr.tag[2:0] < 3'(CMDS)) && dma_core_req_flit[p].data[0] |->
+        !model_cut_past_q[dma_core_req_flit[p].hdr.job_id][dma_core_req_flit[p].hdr.tag[2:0]])
+    else $error("notice of a cut command carries the error");
   end
 
 endmodule
@@ -540,10 +804,41 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .answer_count(u_wr.answer_count),
     .asked(u_wr.asked_q),
     .m_axi_rresp(m_axi_rresp),
+    .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_bresp(m_axi_bresp),
     .m_axi_bvalid(m_axi_bvalid),
     .dma_core_abort_done(dma_core_abort_done),
     .core_dma_abort_job_id(core_dma_abort_job_id),
-    .dma_core_bus_error(dma_core_bus_error)
+    .dma_core_bus_error(dma_core_bus_error),
+    .cmd_first_take(cmd_first_take),
+    .cmd_job(core_dma_cmd.job_id),
+    .cmd_index(cmd_index),
+    .seed_take({core_dma_seed_valid && dma_core_seed_ready && core_dma_seed.job_id,
+                core_dma_seed_valid && dma_core_seed_ready && !core_dma_seed.job_id}),
+    .core_dma_abort_valid(core_dma_abort_valid),
+    .job_stop(stop_q),
+    .job_halt(job_halt),
+    .cut(cut_q),
+    .failed(failed_q),
+    .rd_walk_cmd(u_rd.current_valid_q && (u_rd.current_q.kind inside {READ_PROG, READ_LOAD, READ_ZERO})),
+    .rd_walk_job(u_rd.current_q.job_id),
+    .rd_walk_index(u_rd.current_q.tag[2:0]),
+    .rd_bare_push(u_rd.bare_fire),
+    .route_cmd(u_rd.route_valid && (u_rd.route_head.kind inside {READ_PROG, READ_LOAD})),
+    .route_job(u_rd.route_head.job_id),
+    .route_index(u_rd.route_head.tag[2:0]),
+    .wr_walk_cmd(u_wr.current_valid_q && !u_wr.current_q.ctl),
+    .wr_walk_job(u_wr.current_q.job_id),
+    .wr_walk_index(u_wr.current_q.tag[2:0]),
+    .wr_aw_pop(u_wr.aw_pop),
+    .issue_cmd(u_wr.issue_valid && !u_wr.issue_head.w.ctl),
+    .issue_job(u_wr.issue_head.b.job_id),
+    .issue_index(u_wr.issue_head.w.index),
+    .w_head_cmd(u_wr.w_order_valid && !u_wr.w_order_head.ctl),
+    .w_head_job(u_wr.w_order_head.job_id),
+    .w_head_index(u_wr.w_order_head.index),
+    .b_head_cmd(u_wr.b_order_valid && !u_wr.b_order_head.ctl),
+    .b_head_job(u_wr.b_order_head.job_id),
+    .b_head_index(u_wr.b_order_head.tag[2:0])
 );
