@@ -202,6 +202,11 @@ module tb_msk_dma;
   int unsigned seen_drop;
   int unsigned seen_read_walk_cut;
   int unsigned seen_abort_owed;
+  int unsigned seen_notice_cut;
+
+  function automatic bit rd_flit_or_wr(input int p);
+    return u_dma.rd_flit_valid[p] || u_dma.wr_flit_valid[p];
+  endfunction
 
   task automatic fail(input string what);
     $display("FAIL: %s: cycle %0d: %s", scenario, cycle, what);
@@ -594,6 +599,11 @@ module tb_msk_dma;
       if (u_dma.u_wr.w_load && u_dma.u_wr.w_stop && !u_dma.w_cut_now && (job_halt == '0))
         seen_zero_cut++;
       if (u_dma.cmd_take && u_dma.cmd_dropped) seen_drop++;
+      for (int p = 0; p < SHARES; p++) begin
+        if (u_dma.out_flit[p].hdr.ftype == FLIT_NOTICE && (rd_flit_or_wr(p)) && !u_dma.out_flit[p].data[0]
+            && (u_dma.rd_flit_valid[p] ? u_dma.rd_flit[p].data[0] : u_dma.wr_flit[p].data[0]))
+          seen_notice_cut++;
+      end
       if (abort_valid && u_dma.u_wr.owed_valid_q) seen_abort_owed++;
     end
   end
@@ -709,6 +719,7 @@ module tb_msk_dma;
     seen_drop = 0;
     seen_read_walk_cut = 0;
     seen_abort_owed = 0;
+    seen_notice_cut = 0;
     rst_n = 1'b0;
     job_halt = '0;
     abort_valid = 1'b0;
@@ -786,6 +797,27 @@ module tb_msk_dma;
       write_latency = 4;
       run($sformatf("newer error first, older late %0d", late));
     end
+
+    // Two errors, the newer command's first, where the newer one has issued
+    // every burst and its notice comes after the older one's error: a
+    // program fetch behind a store, and a store behind a program fetch
+    a = add(DMA_HSTORE, 0, 1, region(0), 64, 0);
+    b = add(DMA_PROG, 0, 0, region(1), 64, 0);
+    error_beats.push_back(region(0) + 32 * 48);
+    error_beats.push_back(region(1));
+    delay(region(1) + 32 * 48, 300);
+    write_latency = 200;
+    read_latency = 10;
+    run("newer error first, newer program fetch issued whole");
+    a = add(DMA_PROG, 0, 0, region(0), 64, 0);
+    b = add(DMA_HSTORE, 0, 2, region(1), 32, 0);
+    error_beats.push_back(region(0) + 32 * 48);
+    error_beats.push_back(region(1));
+    delay(region(0) + 32 * 48, 300);
+    delay(region(1) + 32 * 16, 500);
+    write_latency = 10;
+    read_latency = 10;
+    run("newer error first, newer store issued whole");
 
     // Two errors, the older command's first: a load fails, then a burst of
     // the store behind it that had already issued fails too
@@ -875,13 +907,13 @@ module tb_msk_dma;
       run($sformatf("store cut under W backpressure, late %0d", late));
     end
 
-    $display("cut paths seen: bare notices %0d, read walks %0d, write walks %0d, cancels %0d, owed notices %0d (%0d under abort), share boundaries %0d, holds %0d, zero beats %0d in the response's cycle and %0d after, drops %0d",
+    $display("cut paths seen: bare notices %0d, read walks %0d, write walks %0d, cancels %0d, owed notices %0d (%0d under abort), share boundaries %0d, holds %0d, zero beats %0d in the response's cycle and %0d after, drops %0d, notice errors dropped %0d",
              seen_bare, seen_read_walk_cut, seen_write_walk_cut, seen_cancel, seen_owed,
-             seen_abort_owed, seen_share_boundary, seen_hold, seen_zero_now, seen_zero_cut, seen_drop);
+             seen_abort_owed, seen_share_boundary, seen_hold, seen_zero_now, seen_zero_cut, seen_drop, seen_notice_cut);
     if ((seen_bare == 0) || (seen_read_walk_cut == 0) || (seen_write_walk_cut == 0)
         || (seen_cancel == 0) || (seen_owed == 0) || (seen_share_boundary == 0) || (seen_hold == 0)
         || (seen_zero_now == 0) || (seen_zero_cut == 0) || (seen_drop == 0)
-        || (seen_abort_owed == 0)) begin
+        || (seen_abort_owed == 0) || (seen_notice_cut == 0)) begin
       $display("FAIL: a cut path was never taken");
       failures++;
     end
