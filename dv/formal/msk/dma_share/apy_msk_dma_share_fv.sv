@@ -185,10 +185,12 @@ module apy_msk_dma_share_fv #(
   end
 
   // Commands as the sequencer issues them: programs, and loads and stores of N = 64 or 128
-  // (8 or 16 beats), seeds of 16 beats
+  // (8 or 16 beats), seeds of 16 beats. A command's tag index is that of the program fetch (0)
+  // or of one of the five DMA entries.
   always_comb begin
     if (core_dma_cmd_valid) begin
       assume (core_dma_cmd.op inside {DMA_PROG, DMA_HLOAD, DMA_HSTORE});
+      assume (core_dma_cmd.tag[2:0] <= 3'd5);
       if (core_dma_cmd.op == DMA_PROG) begin
         assume ((core_dma_cmd.beats != '0) && (core_dma_cmd.beats <= BEAT_COUNT_W'(16)));
       end else begin
@@ -442,9 +444,9 @@ module apy_msk_dma_share_fv #(
 
     // Invariants of the induction. While a two-share store's share 0 is walked, its next ask,
     // asks left and beats left add up to the command's end and its last ask was the beat before
-    // the next. Once it is walked, its last ask was the command's last beat, and until share 1
-    // asks, the last ask is the beat before share 1's end. The command is held while its share 1
-    // is due.
+    // the next. Once it is walked, its last ask was the command's last beat unless a bus error
+    // cut it, and until share 1 asks, the last ask is the beat before share 1's end, or share 1
+    // is cut and asks nothing. The command is held while its share 1 is due.
     logic             walk_store;
     logic             cmd_two_shares;
     logic      [10:0] cmd_end;
@@ -459,6 +461,13 @@ module apy_msk_dma_share_fv #(
         + 11'(u_dma.u_wr.current_q.beats);
     assign ask_latest = ask.valid ? ask : ask_last_q;
 
+    // Cuts of the held command and of the write walk's
+    logic cmd_cut;
+    logic walk_cut;
+
+    assign cmd_cut = u_dma.head_cut;
+    assign walk_cut = u_dma.u_wr.walk_cut;
+
     always_comb begin
       if (!first_cycle_q && u_dma.second_q) assert (cmd_wait_q);
       if (!first_cycle_q && u_dma.second_q && cmd_two_shares && !u_dma.stop_q[cmd_held_q.job_id])
@@ -468,13 +477,14 @@ module apy_msk_dma_share_fv #(
           if (u_dma.u_wr.current_q.local_beat != cmd_held_q.local_addr[10:0])
             assert (ask_latest.valid && !ask_latest.share
                 && (ask_latest.beat == u_dma.u_wr.current_q.local_beat - 1'b1));
-        end else begin
+        end else if (!cmd_cut) begin
           assert (ask_latest.valid && !ask_latest.share && (ask_latest.beat == cmd_end - 1'b1));
         end
       end
       if (!first_cycle_q && walk_store && u_dma.u_wr.current_q.share && ask_latest.valid
           && !ask_latest.share) begin
-        assert (ask_latest.beat == walk_end - 1'b1);
+        assert ((ask_latest.beat == walk_end - 1'b1)
+            || (walk_cut && (u_dma.u_wr.ask_left_q == '0)));
         assert (12'(u_dma.u_wr.ask_left_q) + 12'(u_dma.u_wr.current_q.beats) >= 12'd2);
       end
     end
@@ -579,6 +589,9 @@ module apy_msk_dma_share_fv #(
           if (ANSWER_COUNT_W'(k + 1) == answer_count)
             assert (order_watch[k] == watch(answer_last_q));
         end
+        // A cancelled burst's answers are popped unsent while W order and W are empty
+        if (u_dma.u_wr.discard_left_q != '0)
+          assert (!u_dma.u_wr.w_order_valid && !u_dma.u_wr.w_valid_q);
         if (w_watch_q == WATCH_SHARE0) begin
           if (answer_count != '0) begin
             assert (head_watch != WATCH_SHARE1);
