@@ -307,16 +307,16 @@ flight have no bound. The order and the cuts are kept per ``job_id``:
        otherwise only ever set
 
 An error response of command f of job j sets the cut bits in row f of
-``after_q``, and an error on the job's seed read sets all six. A command
-taken in the cycle of an error response of its job, or while the flag is set,
-is cut as it is taken. A cut therefore stays made for as long as its command
-is in the DMA, whatever comes back later. Each walk also keeps its cut in a
-register of its own until it ends, and so does a command that waits at the
-head of the queue with its share 0 gone, whose share 1 then starts its walk
-cut. If a newer command fails first and
-an older one later, the older one's row holds the newer command and every
-command after it, so the second error only adds cuts. From then on the newer
-failing command is cut too, and only the older one's transfer goes on.
+``after_q``, and an error on the job's seed read sets all six. A command taken
+in the cycle of an error response of its job, or while the flag is set, is cut
+as it is taken. A cut therefore stays made for as long as its command is in
+the DMA, whatever comes back later. Each walk also keeps its cut in a register
+of its own until it ends, and so does a command that waits at the head of the
+queue with its share 0 gone, whose share 1 then starts its walk cut. If a
+newer command fails first and an older one later, the older one's row holds
+the newer command and every command after it, so the second error only adds
+cuts. From then on the newer failing command is cut too, and only the older
+one's transfer goes on.
 
 The error responses are read where they arrive. The command of a B response
 is at the head of the B order. An R beat is registered before it is routed,
