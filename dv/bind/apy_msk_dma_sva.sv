@@ -112,7 +112,9 @@ module apy_msk_dma_sva
     input logic                                             cmd_first_take,
     input logic                                             cmd_job,
     input logic           [                2:0]             cmd_index,
+    input logic                                             cmd_generation,
     input logic           [                1:0]             seed_take,
+    input logic                                             seed_generation,
     input logic                                             core_dma_abort_valid,
     input logic           [                1:0]             job_stop,
     input logic           [                1:0]             job_halt,
@@ -513,6 +515,9 @@ module apy_msk_dma_sva
   logic [1:0][CMDS-1:0] model_cut_past_q;
   logic [1:0] job_halt_past_q;
   logic [1:0] model_failed_q;
+  logic [1:0] model_generation_q;
+  logic [1:0] model_failed_generation_q;
+  logic model_cmd_flagged;
   int unsigned stamp_q[2][CMDS];
   int unsigned take_count_q;
   logic abort_job_q;
@@ -597,6 +602,7 @@ module apy_msk_dma_sva
       error_now[r_ident.job] = 1'b1;
       for (int unsigned k = 0; k < CMDS; k++) begin
         if (live_q[r_ident.job][k] && (r_ident.seed
+            || ((r_ident.index == 3'd0) && (k != 0))
             || (stamp_q[r_ident.job][k] > stamp_q[r_ident.job][r_ident.index]))) begin
           error_cuts[r_ident.job][k] = 1'b1;
         end
@@ -622,6 +628,23 @@ module apy_msk_dma_sva
     end
   end
 
+  // The flag holds for the commands of the failed job's generation only
+  assign model_cmd_flagged = model_failed_q[cmd_job]
+      && (model_failed_generation_q[cmd_job] == cmd_generation);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_generation_q <= '0;
+      model_failed_generation_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (error_now[j]) model_failed_generation_q[j] <= model_generation_q[j];
+        if (seed_take[j]) model_generation_q[j] <= seed_generation;
+      end
+      if (cmd_first_take) model_generation_q[cmd_job] <= cmd_generation;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
@@ -640,7 +663,10 @@ module apy_msk_dma_sva
       model_cut_q <= model_cut_q | error_cuts;
       for (int unsigned j = 0; j < 2; j++) begin
         if (error_now[j]) model_failed_q[j] <= 1'b1;
-        else if (seed_take[j]) model_failed_q[j] <= 1'b0;
+        else if ((seed_take[j] && (seed_generation != model_failed_generation_q[j]))
+            || (cmd_first_take && (cmd_job == 1'(j)) && !model_cmd_flagged)) begin
+          model_failed_q[j] <= 1'b0;
+        end
       end
       live_q <= live_q & ~notice_out;
       if (core_dma_abort_valid) abort_job_q <= core_dma_abort_job_id;
@@ -649,7 +675,7 @@ module apy_msk_dma_sva
         live_q[cmd_job][cmd_index] <= 1'b1;
         stamp_q[cmd_job][cmd_index] <= take_count_q + 1;
         take_count_q <= take_count_q + 1;
-        model_cut_q[cmd_job][cmd_index] <= model_failed_q[cmd_job] || error_now[cmd_job];
+        model_cut_q[cmd_job][cmd_index] <= model_cmd_flagged || error_now[cmd_job];
       end
     end
   end
@@ -814,6 +840,8 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .cmd_first_take(cmd_first_take),
     .cmd_job(core_dma_cmd.job_id),
     .cmd_index(cmd_index),
+    .cmd_generation(core_dma_cmd.tag[3]),
+    .seed_generation(core_dma_seed.tag[3]),
     .seed_take({core_dma_seed_valid && dma_core_seed_ready && core_dma_seed.job_id,
                 core_dma_seed_valid && dma_core_seed_ready && !core_dma_seed.job_id}),
     .core_dma_abort_valid(core_dma_abort_valid),
