@@ -268,13 +268,20 @@ B response of a store burst of job j does, one cycle after the response. A
 job under abort reports nothing, and control transfers report their errors
 in their own responses only. The report carries no data, so it is public.
 
-The DMA also keeps a flag per ``job_id`` from the job's first error response
-until the seed read of the next job with that ``job_id``, which the sequencer
-queues only after the job has ended. A command of a flagged job that reaches
-the head of the queue with neither half taken is dropped. It goes to the
-write half as a request with no beats, which sends only its notice, without
-the error, so the sequencer still clears its scoreboard entry and takes the
-job's status and index from the failing command.
+The DMA also keeps a flag per ``job_id``, clear after reset, from the job's
+first error response until it takes a command or seed read of the next job
+with that ``job_id``. The flag keeps the generation bit of the failed job's
+tags and holds only for commands of that generation. The next job's program
+fetch can reach the head of the queue before its seed read is served, which
+the DMA takes only where no read command waits, and it must not be dropped
+as a command of the failed job. A command of a flagged job that reaches the
+head of the queue with neither half taken is dropped. Seed reads are never
+dropped. A dropped command goes to the write half as a request with no beats,
+which sends only its notice, without the error, so the sequencer still clears
+its scoreboard entry and takes the job's status and index from the failing
+command. The notice of a dropped load thus comes through share 0's port,
+which is fine because the core passes the notices of both ports to the
+sequencer.
 
 A command that a half took before the error came back can also follow the
 failing one: a store taken by the write half while a load's share 1 walks, a
@@ -307,7 +314,9 @@ flight have no bound. The order and the cuts are kept per ``job_id``:
        otherwise only ever set
 
 An error response of command f of job j sets the cut bits in row f of
-``after_q``, and an error on the job's seed read sets all six. A command taken
+``after_q``. An error on the job's seed read sets all six, and an error on
+its program fetch sets all but the fetch's own, because the instructions that
+the fetch brings follow every command in flight. A command taken
 in the cycle of an error response of its job, or while the flag is set, is cut
 as it is taken. A cut therefore stays made for as long as its command is in
 the DMA, whatever comes back later. Each walk also keeps its cut in a register
@@ -374,7 +383,9 @@ leave with zero strobes and data. Its notice goes once their B responses are
 in, and the load's notice carries the error.
 
 The abort path is unchanged. An abort stops a cut walk like any other and
-drops an owed notice, and a cancelled burst's answers are still popped. No
+drops an owed notice, and a cancelled burst's answers are still popped. An
+asked burst of a job under abort whose command is also cut is cancelled as a
+cut burst, so no AW of it follows the error response. No
 new path carries data: a cut walk issues a subset of its bursts in their
 order, and a cancelled burst's answers are popped while W is empty, so the
 share rules below still hold. The bus responses reach only short logic,
