@@ -145,6 +145,7 @@ module apy_msk_dma
   logic rd_error_job;
   logic [INDEX_W-1:0] rd_error_index;
   logic rd_error_all;
+  logic rd_error_prog;
   logic wr_error_valid;
   logic wr_error_job;
   logic [INDEX_W-1:0] wr_error_index;
@@ -268,7 +269,7 @@ module apy_msk_dma
       error_cuts[j] = '0;
       if (rd_error_valid && (rd_error_job == 1'(j))) begin
         error_cuts[j] = after_read[j][rd_error_index][CMDS-1:0];
-        if (prog_error) error_cuts[j] = ~CMDS'(1);
+        if (prog_error) error_cuts[j] = ~(CMDS'(1) << rd_error_index);
         if (rd_error_all) error_cuts[j] = '1;
       end
       if (wr_error_valid && (wr_error_job == 1'(j))) begin
@@ -279,7 +280,7 @@ module apy_msk_dma
 
   // An error of the program fetch cuts every other command of the job, since
   // the instructions it brings follow all of them
-  assign prog_error = (rd_error_index == apy_seq_pkg::TAG_PROG);
+  assign prog_error = rd_error_prog;
 
   // Take order. A command is taken with its first half, or as it is dropped.
   assign cmd_first_take = cmd_take && !second_q;
@@ -525,6 +526,7 @@ module apy_msk_dma
       .error_job    (rd_error_job),
       .error_index  (rd_error_index),
       .error_all    (rd_error_all),
+      .error_prog   (rd_error_prog),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),

@@ -41,6 +41,7 @@ module apy_msk_dma_rd
     output logic                                          error_job,
     output logic          [INDEX_W-1:0]                   error_index,
     output logic                                          error_all,
+    output logic                                          error_prog,
     // AXI4 read channels
     output logic          [        3:0]                   m_axi_arid,
     output logic          [       63:0]                   m_axi_araddr,
@@ -92,6 +93,7 @@ module apy_msk_dma_rd
   // Command of a read burst, for the beats on the bus
   typedef struct packed {
     logic               cmd;
+    logic               prog;
     logic               seed;
     logic               job_id;
     logic [INDEX_W-1:0] index;
@@ -366,6 +368,7 @@ module apy_msk_dma_rd
   // a cycle behind, with the beat in the R register.
   assign bus_route_push = '{
           cmd: current_q.kind inside {READ_PROG, READ_LOAD},
+          prog: current_q.kind == READ_PROG,
           seed: current_q.kind == READ_SEED,
           job_id: current_q.job_id,
           index: current_q.tag[INDEX_W-1:0]
@@ -387,12 +390,13 @@ module apy_msk_dma_rd
   );
 
   // Error response of a program, seed or load burst on the bus. A seed's
-  // error cuts all of its job's commands.
+  // error cuts all of its job's commands, and a program fetch's all others.
   assign error_valid = m_axi_rvalid && m_axi_rresp[1] && bus_route_valid
       && (bus_route_head.cmd || bus_route_head.seed) && !job_stop[bus_route_head.job_id];
   assign error_job = bus_route_head.job_id;
   assign error_index = bus_route_head.index;
   assign error_all = bus_route_head.seed;
+  assign error_prog = bus_route_head.prog;
 
   // R stage
   always_ff @(posedge clk or negedge rst_n) begin

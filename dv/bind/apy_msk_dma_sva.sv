@@ -505,6 +505,7 @@ module apy_msk_dma_sva
   typedef struct packed {
     logic       ctl;
     logic       cmd;
+    logic       prog;
     logic       seed;
     logic       job;
     logic [2:0] index;
@@ -572,12 +573,13 @@ module apy_msk_dma_sva
         ar_ident_q <= '{
             ctl: rd_current.kind == READ_CTL,
             cmd: rd_current.kind inside {READ_PROG, READ_LOAD},
+            prog: rd_current.kind == READ_PROG,
             seed: rd_current.kind == READ_SEED,
             job: rd_current.job_id,
             index: rd_current.tag[2:0]
         };
       end
-      if (wr_aw_pop) aw_ident_q <= '{ctl: !issue_cmd, cmd: issue_cmd, seed: 1'b0, job: issue_job,
+      if (wr_aw_pop) aw_ident_q <= '{ctl: !issue_cmd, cmd: issue_cmd, prog: 1'b0, seed: 1'b0, job: issue_job,
                                      index: issue_index};
       if (ar_new) begin
         read_order_q[read_push_q%ORDER] <= ar_ident_q;
@@ -602,7 +604,7 @@ module apy_msk_dma_sva
       error_now[r_ident.job] = 1'b1;
       for (int unsigned k = 0; k < CMDS; k++) begin
         if (live_q[r_ident.job][k] && (r_ident.seed
-            || ((r_ident.index == 3'd0) && (k != 0))
+            || (r_ident.prog && (k != 32'(r_ident.index)))
             || (stamp_q[r_ident.job][k] > stamp_q[r_ident.job][r_ident.index]))) begin
           error_cuts[r_ident.job][k] = 1'b1;
         end

@@ -233,10 +233,13 @@ module tb_msk_dma;
     return -1;
   endfunction
 
-  // Command p comes after the failing transfer of error e
+  // Command p comes after the failing transfer of error e. Every other
+  // command of the job comes after a failing seed read or program fetch.
   function automatic bit later(input int p, input error_t e);
     if (commands[p].job != e.job) return 1'b0;
-    return (e.position < 0) || (p > e.position);
+    if (e.position < 0) return 1'b1;
+    if (commands[e.position].op == DMA_PROG) return p != e.position;
+    return p > e.position;
   endfunction
 
   // Command p comes after an error response taken before the cycle given
