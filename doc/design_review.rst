@@ -357,3 +357,87 @@ checker or a proof.
      - ``msk_loads_all_n`` (stores of two shares at every N); the DMA
        checker's shadow tags of the answer FIFO and W register and its
        assertion of no W gap inside a burst
+
+Bus-error stop of the Mask DMA
+------------------------------
+
+The Mask DMA was changed so that a bus error cuts every later command of its
+job in both halves, with the commands ordered per job by their tag index. The
+plan of that change was reviewed the same way, by a reviewer who had only the
+requirements, the plan and the interface specifications. The reviewer also
+worked two errors of one job in one cycle and in either order, an error on a
+seed read, on the last beat of share 0 and while share 1 waits at the head,
+index reuse, the other job, reset and the landing credit of a bare notice,
+and found them sound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - Job X ends ``BUS_ERROR`` and keeps its ``job_id`` flagged until the
+       next seed read of that ``job_id``. That seed read is served only
+       where no read command waits, so the next job W of that ``job_id`` can
+       have its program fetch at the head first, and it would be dropped as
+       a command of X. A failing job's own late seed read could also clear
+       its flag while it drains.
+     - high
+     - The flag keeps the generation bit of the failed job's tags and holds
+       only for commands of that generation. It clears when a command or
+       seed read of another generation is taken.
+     - ``msk_bus_error_next_job`` and ``msk_bus_error_next_job_seed``. At the
+       ports the seed read was always served first, by 3 to 64 cycles, so
+       neither test reached the race before the change. The DMA checker's
+       model of the flag.
+   * - A cut burst is cancelled once W holds no beat, but an issued burst of
+       the failing store can still sit in the AW register with AWREADY low
+       and its answers in the FIFO. The cancel would pop those answers, and
+       the issued burst would send a cut command's data.
+     - high
+     - A burst is cancelled only once the W order is empty as well, and a
+       burst joins the W order as its AW register loads. The RTL had this
+       condition, and the plan now states it.
+     - the DMA unit testbench (asked bursts waiting behind a store with slow
+       B responses), the DMA checker's shadow tags of the answer FIFO and W
+       register, and the ``msk/dma_share`` tasks ``asks`` and ``w_order``
+   * - A cancelled burst gets no B, so a job count that falls only on B
+       would never reach zero. Four one-beat-burst stores cancelled together
+       would each owe a notice.
+     - medium
+     - The job's burst count falls as a burst is cancelled. One owed notice
+       is kept at a time: a cancel of another burst that carries a notice
+       waits until the owed one has been sent.
+     - the DMA unit testbench (asked bursts waiting, abort with a notice
+       owed) and the DMA checker's work counts
+   * - With two failing commands the completion index depends on when the
+       responses return, and a later store's notice still queued would keep
+       its error although the store is cut.
+     - medium
+     - The interface specifications now say that the index names one of the
+       failing instructions. A cut command's notice loses its error as it
+       enters the DMA's output register.
+     - ``msk_bus_error_stop_two`` and the DMA unit testbench (newer error
+       first)
+   * - An AR or W beat offered before the error response must stay on the
+       bus until it is taken, which "no later instruction issues after the
+       error response" does not allow.
+     - medium
+     - The interface specifications now say that an address offered in the
+       response's cycle stays offered, and that zero strobes apply to the
+       beats first offered after that cycle.
+     - the port checker's quiet ranges and strobe rule, and the DMA checker
+   * - A dropped load's notice comes through share 0's port, which the plan
+       reserved for other notices.
+     - low
+     - The core passes the notices of both ports to the sequencer, and the
+       plan now says so.
+     - ``msk_bus_error_queued``
+   * - The plan did not say whether a cut burst of a job under abort follows
+       the abort rule (asked bursts issue) or the cut, nor the flag's value
+       after reset.
+     - low
+     - A cut burst is cancelled under abort too, and the flag is clear after
+       reset. The plan now says both.
+     - the DMA unit testbench (abort at several points of the cut)

@@ -357,8 +357,9 @@ From cycle C + 1 the halves treat a cut command as follows:
   all its beats. If it owes the notice, it sends it through the store notice
   FIFO once none of the job's bursts is left and that FIFO is empty.
 - An asked burst of a cut command at the head of the issue queue is cancelled
-  instead of issued, once all of its answers are in and W holds no beat, so
-  its answers are next in the answer FIFO. They are popped unsent and cleared
+  instead of issued, once all of its answers are in and no issued burst has
+  a W beat left (the W order, which a burst joins as its AW register loads,
+  is empty and W holds no beat), so its answers are next in the answer FIFO. They are popped unsent and cleared
   as usual. If the burst carries its command's notice, the notice is owed and
   is sent once every issued burst of the job has its B.
 - The W register loads a beat with WSTRB and WDATA zero if its command is
