@@ -418,8 +418,9 @@ and found them sound.
      - The interface specifications now say that the index names one of the
        failing instructions. A cut command's notice loses its error as it
        enters the DMA's output register.
-     - ``msk_bus_error_stop_two`` and the DMA unit testbench (newer error
-       first)
+     - ``msk_bus_error_stop_two``, which checks the status and leaves the
+       index open as the specification does, and the DMA unit testbench
+       (newer error first)
    * - An AR or W beat offered before the error response must stay on the
        bus until it is taken, which "no later instruction issues after the
        error response" does not allow.
