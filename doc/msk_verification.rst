@@ -677,42 +677,22 @@ Status
 
 The model checks pass (28 of 28) and the vectors of every test build.
 
-Apart from the tests of the next paragraph, the 50 top-level runs of the
-last full ``make msk-top`` (44 tests at LANES = 2 and 4, six of them again at
-LANES = 1) passed in the simulator and in Verilator, with the checkers of
-every Mask unit and of the engine units it reuses (sequencer, compute
-pipeline, scratchpads, twiddle store, target ports, butterfly lanes,
-Montgomery multipliers) bound, and the two simulators agreed on the last
+The 132 top-level runs of the last full ``make msk-top`` (60 tests at
+LANES = 2 and 4, six of them again at LANES = 1) passed in the simulator and
+in Verilator, with the checkers of every Mask unit and of the engine units it
+reuses (sequencer, compute pipeline, scratchpads, twiddle store, target
+ports, butterfly lanes, Montgomery multipliers) bound and the port checker's
+quiet ranges and strobe rule on, and the two simulators agreed on the last
 cycle and the trace of every one of them.
 
-The block does not yet meet the rule of *Errors* that no later instruction
-issues after an error response and that a later instruction's write beats
-sent after it carry no strobes. With the strobe rule in the port checker we
-ran the bus-error, abort, smoke, ``msk_rings_abort``,
-``msk_rings_uncertain`` and ``msk_store_backpressure`` tests (26) in both
-simulators. ``msk_bus_error_stop_share1``, ``msk_bus_error_stop_store``,
-``msk_bus_error_stop_program``, ``msk_bus_error_stop_exact``,
-``msk_bus_error_stop_exact_load``, ``msk_bus_error_stop_late``,
-``msk_bus_error_stop_strobes``, ``msk_bus_error_stop_two``,
-``msk_bus_error_stop_rings`` and ``msk_bus_error_stop_abort`` fail in both,
-on the same cycle, each on an AR, AW or W beat of a later instruction after
-the error response (in ``msk_bus_error_stop_abort`` a burst of the later
-store 1,174 cycles after the error, after the abort). They are known
-failures. The other 16 pass in both, ``msk_bus_error_stop_walk`` and
-``msk_bus_error_stop_last`` among them, and the two simulators agree on
-their traces.
-``msk_bus_error_next_job`` passes in both simulators. In every one of its
-13 rounds the seed AR of the job after the long one came 3 to 64 cycles
-before its program AR, so the rounds never reach the order in which that
-job's program read is issued before its seed read. The block reads a job's
-seeds once its descriptor is in and its program only when it starts, and
-the host port answers reads in order, so a program transfer cannot be
+In ``msk_bus_error_next_job`` the order that the test aims at is not reached.
+In every one of its 13 rounds the seed AR of the job after the long one came
+3 to 64 cycles before its program AR, so the rounds never reach the order in
+which that job's program read is issued before its seed read. The block reads
+a job's seeds once its descriptor is in and its program only when it starts,
+and the host port answers reads in order, so a program transfer cannot be
 answered while an earlier seed read of the same job is outstanding either.
-``msk_bus_error_next_job_seed`` passes its first six rounds in both
-simulators (seed AR 3 to 19,974 cycles before the program AR) and fails in
-the last, in both on the same cycle, on the rule above: share 1 of the load
-of the first program beat is requested 153 cycles after the error response
-of the second beat. It is a known failure.
+
 ``msk_abort_bursts``, ``msk_long_load_l4`` and ``msk_reset_mid_job`` hold the
 read data until 16 (or 12) read bursts are outstanding. They failed while a
 masked load reserved its beats in a target port of 32 landing entries, which
