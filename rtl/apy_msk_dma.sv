@@ -117,11 +117,12 @@ module apy_msk_dma
   logic [JOBS-1:0] rd_job_error;
   logic [JOBS-1:0] wr_job_error;
   logic [JOBS-1:0] bus_error_q;
-  logic [JOBS-1:0] failed_q;
   // Generation bit of each job_id's latest command or seed read, and that of
   // the job whose error set the flag
   logic [JOBS-1:0] generation_q;
   logic [JOBS-1:0] failed_generation_q;
+  // The flag by job_id and generation, so the head's test is one mux
+  logic [JOBS-1:0][1:0] flagged_q;
   logic cmd_generation;
   logic seed_generation;
   logic cmd_flagged;
@@ -316,7 +317,8 @@ module apy_msk_dma
 
   // A command whose share 0 has gone keeps its cut while it waits at the head,
   // and its share 1 starts its walk cut
-  assign head_cut = second_q && (head_cut_q || cut_read[core_dma_cmd.job_id][cmd_index]);
+  assign head_cut = second_q
+      && (head_cut_q || (core_dma_cmd_valid && cut_read[core_dma_cmd.job_id][cmd_index]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_cut_q <= 1'b0;
@@ -340,8 +342,7 @@ module apy_msk_dma
   // generation of the job whose error comes back.
   assign cmd_generation = core_dma_cmd.tag[INDEX_W];
   assign seed_generation = core_dma_seed.tag[INDEX_W];
-  assign cmd_flagged = failed_q[core_dma_cmd.job_id]
-      && (failed_generation_q[core_dma_cmd.job_id] == cmd_generation);
+  assign cmd_flagged = flagged_q[core_dma_cmd.job_id][cmd_generation];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,17 +355,18 @@ module apy_msk_dma
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed_q            <= '0;
       failed_generation_q <= '0;
+      flagged_q           <= '0;
     end else begin
       for (int unsigned j = 0; j < JOBS; j++) begin
         if (error_now[j]) begin
-          failed_q[j]            <= 1'b1;
           failed_generation_q[j] <= generation_q[j];
+          flagged_q[j]           <= '0;
+          flagged_q[j][generation_q[j]] <= 1'b1;
         end else if (((seed_take || seed_stopped) && (core_dma_seed.job_id == 1'(j))
             && (seed_generation != failed_generation_q[j]))
             || (cmd_first_take && (core_dma_cmd.job_id == 1'(j)) && !cmd_flagged)) begin
-          failed_q[j] <= 1'b0;
+          flagged_q[j] <= '0;
         end
       end
     end

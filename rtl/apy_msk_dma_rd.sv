@@ -115,6 +115,9 @@ module apy_msk_dma_rd
   logic                                                current_valid_q;
   msk_read_req_t                                       current_q;
   msk_read_req_t                                       walk_next;
+  logic          [ BEAT_COUNT_W-1:0]                   size_beats;
+  logic          [  PAGE_BEAT_W-1:0]                   size_page_beat;
+  logic                                                size_load_q;
   logic                                                share_gate;
   logic          [    PAGE_BEAT_W:0]                   page_left;
   logic          [ BEAT_COUNT_W-1:0]                   burst_beats_next;
@@ -203,15 +206,25 @@ module apy_msk_dma_rd
   // Burst size: the request's rest, at most 16 beats, inside the page. It is
   // worked out for the walker's next state and registered with it, because
   // the landing credits, the zero fill and the write half's asks all wait for
-  // the burst's fire.
-  assign page_left = (PAGE_BEAT_W + 1)'(PAGE_BEATS) - {1'b0, walk_next.host_beat[PAGE_BEAT_W-1:0]};
+  // the burst's fire. A new request's first size is worked out in the cycle
+  // after its load, from the walker's register, to keep the request path from
+  // the sequencer's queue out of the size logic. No burst fires in that cycle.
+  assign size_beats = size_load_q ? current_q.beats : walk_next.beats;
+  assign size_page_beat = size_load_q ? current_q.host_beat[PAGE_BEAT_W-1:0] :
+      walk_next.host_beat[PAGE_BEAT_W-1:0];
+  assign page_left = (PAGE_BEAT_W + 1)'(PAGE_BEATS) - {1'b0, size_page_beat};
 
   always_comb begin
-    burst_beats_next = walk_next.beats;
+    burst_beats_next = size_beats;
     if (burst_beats_next > BEAT_COUNT_W'(MAX_BURST_BEATS))
       burst_beats_next = BEAT_COUNT_W'(MAX_BURST_BEATS);
     if (BEAT_COUNT_W'(page_left) < burst_beats_next) burst_beats_next = BEAT_COUNT_W'(page_left);
-    if (walk_next.kind == READ_ZERO) burst_beats_next = BEAT_COUNT_W'(1);
+    if (current_q.kind == READ_ZERO) burst_beats_next = BEAT_COUNT_W'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) size_load_q <= 1'b0;
+    else size_load_q <= req_valid && req_ready;
   end
 
   assign burst_len = BURST_LEN_W'(burst_beats_q);
@@ -234,9 +247,9 @@ module apy_msk_dma_rd
 
   // A zero fill lands one beat a cycle straight into share 1's pending flits
   assign zero_fire = current_valid_q && !walk_stop && !walk_cut && (current_q.kind == READ_ZERO)
-      && burst_room;
+      && burst_room && !size_load_q;
   assign burst_want = current_valid_q && !walk_stop && !walk_cut && (current_q.kind != READ_ZERO)
-      && burst_room && route_push_ready && !host_beat_settle_q
+      && burst_room && route_push_ready && !size_load_q && !host_beat_settle_q
       && (burst_ctl || (!job_halt[current_q.job_id] && !job_hold[current_q.job_id]));
   assign burst_fire = burst_want && ar_pop;
 
@@ -268,14 +281,12 @@ module apy_msk_dma_rd
     walk_next.host_beat[PAGE_BEAT_W-1:0] = page_offset_sum[PAGE_BEAT_W-1:0];
     walk_next.beats = current_q.beats - burst_beats_q;
     walk_next.local_beat = current_q.local_beat + LOCAL_BEAT_W'(burst_beats_q);
-    if (req_valid && req_ready) walk_next = req;
   end
 
   always_ff @(posedge clk) begin
-    if ((req_valid && req_ready) || burst_fire || zero_fire) begin
-      current_q     <= walk_next;
-      burst_beats_q <= burst_beats_next;
-    end
+    if (req_valid && req_ready) current_q <= req;
+    else if (burst_fire || zero_fire) current_q <= walk_next;
+    if (size_load_q || burst_fire || zero_fire) burst_beats_q <= burst_beats_next;
   end
 
   // The first burst of a transfer restarts its error sum. Share 1 of a load
@@ -297,15 +308,17 @@ module apy_msk_dma_rd
     if (bare_fire) land_reserve[current_q.share] = LAND_W'(1);
   end
 
-  // The counter prepares its page step a cycle after each change, so a burst
-  // waits a cycle after the request's load and after every burst
+  // The counter loads the request's address from the walker's register a
+  // cycle after the request, and prepares its page step a cycle after each
+  // change, so a burst waits two cycles after the request's load and one
+  // after every burst
   apy_page_addr #(
       .WIDTH   (HOST_BEAT_W),
       .OFFSET_W(PAGE_BEAT_W)
   ) u_host_beat (
       .clk        (clk),
-      .load       (req_valid && req_ready),
-      .load_addr  (req.host_beat),
+      .load       (size_load_q),
+      .load_addr  (current_q.host_beat),
       .step       (burst_fire),
       .step_offset(page_offset_sum),
       .addr       (host_beat)
@@ -313,7 +326,7 @@ module apy_msk_dma_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) host_beat_settle_q <= 1'b0;
-    else host_beat_settle_q <= (req_valid && req_ready) || burst_fire;
+    else host_beat_settle_q <= size_load_q || burst_fire;
   end
 
   // Address channel

@@ -850,7 +850,7 @@ bind apy_msk_dma apy_msk_dma_sva #(
     .job_stop(stop_q),
     .job_halt(job_halt),
     .cut(cut_q),
-    .failed(failed_q),
+    .failed({|flagged_q[1], |flagged_q[0]}),
     .rd_walk_cmd(u_rd.current_valid_q && (u_rd.current_q.kind inside {READ_PROG, READ_LOAD, READ_ZERO})),
     .rd_walk_job(u_rd.current_q.job_id),
     .rd_walk_index(u_rd.current_q.tag[2:0]),
