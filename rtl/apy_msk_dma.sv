@@ -301,8 +301,10 @@ module apy_msk_dma
   end
 
   // A command whose share 0 has gone keeps its cut while it waits at the head,
-  // and its share 1 starts its walk cut
-  assign head_cut = second_q && (head_cut_q || cut_read[core_dma_cmd.job_id][cmd_index]);
+  // and its share 1 starts its walk cut. The queue's word is read only while
+  // it is valid.
+  assign head_cut = second_q && (head_cut_q
+      || (core_dma_cmd_valid && cut_read[core_dma_cmd.job_id][cmd_index]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_cut_q <= 1'b0;
