@@ -918,9 +918,12 @@ module tb_msk_top;
       end
     end
 
+    // The trace writes the last edge's handshakes at that edge, so the run
+    // ends half a cycle later in every simulator
     if (fail_count == 0) begin
       finished = 1'b1;
       report(1'b1);
+      @(negedge clk);
       $finish;
     end
     if (keep_going) begin
