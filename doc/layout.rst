@@ -237,10 +237,10 @@ targets did not change.
        ``apy_dma_issue``, ``apy_dma_rd``, ``apy_dma_wr`` and ``apy_msk_seq``
      - a04c58c
      - the layout rows marked a04c58c
-   * - ``make pnr-block`` of ``apy_rns_ctrl_dma`` and of ``apy_msk_seq_dma``
+   * - ``make pnr-block`` of ``apy_rns_ctrl_dma``
      - a04c58c
-     - the paths between units of Apiary-RNS and Apiary-Mask
-   * - ``make synth``, ``make synth-rns`` and ``make synth-msk``
+     - the paths between units of Apiary-RNS
+   * - ``make synth`` and ``make synth-rns``
      - a04c58c
      - the size of each block and of its units
    * - ``make synth-unit`` of ``apy_dma`` and ``apy_noc`` at CORES = 1 and
@@ -248,16 +248,29 @@ targets did not change.
      - a04c58c
      - the sizes given under *Blocks*
    * - the synthesis and box cut of ``make pnr-block``, without the
-       layout, for ``apy_rns_mac``, ``apy_msk_core``, ``apy_msk_dma`` and
-       the response plane
+       layout, for ``apy_rns_mac``, ``apy_msk_core`` and the response plane
      - a04c58c
      - the port bits of these blocks
-   * - the six targets of ``make gate``
+   * - the four engine and RNS targets of ``make gate``
      - a04c58c
-     - the gate-level results
+     - the gate-level results of the engine and Apiary-RNS
+   * - ``make pnr-block`` of ``apy_msk_dma_wr``, one at a time
+     - 9a474bf
+     - the layout row marked 9a474bf
+   * - ``make pnr-block`` of ``apy_msk_dma_rd``, ``apy_msk_dma`` and
+       ``apy_msk_seq_dma``, one at a time, then ``make synth-msk``,
+       ``make gate-msk-test`` and ``make gate-msk-reset``
+     - 4672f44
+     - the layout rows marked 4672f44, the port bits of ``apy_msk_dma``,
+       the Mask paths between units, the Mask block's size and its
+       gate-level results
 
-A block of ``make pnr`` that was not laid out again keeps its figures of
-443be53, because no source that it reads changed. ``git diff 443be53
+After a04c58c the RTL changed only in the Mask DMA (``apy_msk_dma.sv``,
+``apy_msk_dma_rd.sv`` and ``apy_msk_dma_wr.sv``). Its three blocks were laid
+out again, the write half on 9a474bf, whose ``apy_msk_dma_wr.sv`` is that of
+4672f44 and of this release, and the rest on 4672f44. 4672f44 holds the RTL
+of this release. A block of ``make pnr`` that was not laid out again keeps
+its figures of 443be53, because no source that it reads changed. ``git diff 443be53
 a04c58c`` over the files of ``rtl/apy.f``, ``rtl/rns.f`` and ``rtl/msk.f``
 shows the six files above and no other, and none of these blocks
 instantiates any of the six. The Mask core (``apy_msk_core``) holds the
@@ -788,7 +801,7 @@ three completions over 1,626 cycles.
 Apiary-Mask
 -----------
 
-The Mask block is 364,844 cells at LANES = 2 (``make synth-msk``), and
+The Mask block is 366,679 cells at LANES = 2 (``make synth-msk``), and
 ``make pnr`` lays it out unit by unit at that size, from the sources of
 ``rtl/msk.f`` and the same configuration and constraints as the other
 blocks. The list holds the block's own units and every engine unit to which
@@ -871,7 +884,7 @@ some of its parts as black boxes, cut out as for the RNS MAC array:
 A box's pins become ports of its block, with the same port budgets as any
 other port, so each path from a box into its block is timed in two halves.
 The core's and the DMA's own logic is small beside the wires between their
-units, which all become port bits (8,098 of the core and 4,568 of the DMA
+units, which all become port bits (8,098 of the core and 4,602 of the DMA
 once their boxes are cut), so their dies are sized for their pins at 0.6%
 and 3% utilization.
 
@@ -891,8 +904,8 @@ Results
 ~~~~~~~
 
 The commit column names the run of each row, as in the engine's table. The
-sequencer (``apy_msk_seq``) is the only Mask block whose sources changed
-after 443be53. Slacks are in ps, and the routed cells column counts the block
+sequencer (``apy_msk_seq``) and the DMA's three blocks are the only Mask
+blocks whose sources changed after 443be53. Slacks are in ps, and the routed cells column counts the block
 without fill, taps and macros.
 
 .. list-table::
@@ -964,43 +977,43 @@ without fill, taps and macros.
      - 1.1
      - pass
    * - ``apy_msk_dma_rd``
-     - 443be53
-     - 21,842
-     - 27,058
-     - 823.4
-     - 60.5
-     - 1194.6
-     - 24.6
+     - 4672f44
+     - 18,669
+     - 24,163
+     - 965.0
+     - 58.6
+     - 1252.2
+     - 26.4
      - 0
      - 0
      - equal
-     - 1.3
+     - 2.1
      - pass
    * - ``apy_msk_dma_wr``
-     - 443be53
-     - 36,433
-     - 46,125
-     - 963.6
-     - 66.9
-     - 1250.6
-     - 29.6
+     - 9a474bf
+     - 36,679
+     - 46,779
+     - 906.3
+     - 69.0
+     - 1236.8
+     - 30.2
      - 0
      - 0
      - equal
-     - 1.9
+     - 2.8
      - pass
    * - ``apy_msk_dma``
-     - 443be53
-     - 2,887
-     - 11,942
-     - 435.6
-     - 78.7
-     - 978.2
-     - 39.3
+     - 4672f44
+     - 3,499
+     - 11,472
+     - 455.6
+     - 78.8
+     - 990.9
+     - 37.5
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.7
      - pass
    * - ``apy_msk_ctrl``
      - 443be53
@@ -1109,35 +1122,36 @@ without fill, taps and macros.
 
 Every block routes every net with no router violation, meets setup and hold
 at both corners with its reset pins timed, and is proved equal to its RTL,
-the boxes compared at their pins. The least setup slack at WC is 467.6 ps,
-in the masked lane's refresh and join stages.
+the boxes compared at their pins. The least setup slack at WC is 455.6 ps,
+in the DMA's own logic around its halves.
 
 ``make gate-msk-test`` and ``make gate-msk-reset`` passed. The netlist of
-LANES = 2 is 351,495 cells, and ``msk_smoke`` checked 65 write beats and one
-completion over 1,560 cycles.
+LANES = 2 is 351,649 cells, and ``msk_smoke`` checked 65 write beats and one
+completion over 1,484 cycles.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
 A path from one unit into another is timed in two halves by the blocks
 above. The flat netlist that ``make gate-msk-synth`` builds with the
-layout's synthesis settings meets the clock by only 32 ps in synthesis's
-estimate of the whole (``make synth-msk`` puts the block at +437 ps). Its
-latest path runs from the sequencer's command queue (``read_ptr_q``) through
-the DMA's share address into the write half's page register
-(``u_host_beat.page_q``). We lay that path out whole, as ``apy_msk_top``
-with the sequencer, the core's and DMA's own logic and the write half inside
-and every other unit as a box (``make pnr-block PNR_BLOCK=apy_msk_seq_dma``).
-The block is 51,792 cells, past the limit, and is not part of ``make pnr``.
-It routes every net with no router violation and meets setup and hold at
-both corners (106,197 routed cells, setup 124.4 and 1100.0 ps, hold 61.5
-and 25.1 ps at WC and BC). Its worst setup path at WC runs from a boxed
-unit's output into the sequencer (``fault_count_q``), so the command path
-meets the clock with at least that. As in the RNS block of control unit and
-DMA, the 6 reset pins of the synchronizer's own flops are untimed and the
-other 1,831 are timed, and the proof ends without an answer at the
-synchronizer (``g_copy[2].release_q``, exit 2), so the block counts for
-timing only.
+layout's synthesis settings meets the clock by only 14 ps in synthesis's
+estimate of the whole (``make synth-msk`` puts the block at +349 ps). Its
+latest path now lies inside the sequencer's issue stage (``s1_instr_q`` to
+``s2_q``), which the sequencer's own block times. The command path from the
+sequencer's queue through the DMA's share address into the DMA's halves has
+been the latest in earlier netlists, and we lay it out whole, as
+``apy_msk_top`` with the sequencer, the core's and DMA's own logic and the
+write half inside and every other unit as a box (``make pnr-block
+PNR_BLOCK=apy_msk_seq_dma``). The block is 52,490 cells, past the limit, and
+is not part of ``make pnr``. It routes every net with no router violation and
+meets setup and hold at both corners (101,692 routed cells, setup 186.2 and
+957.4 ps, hold 54.8 and 25.0 ps at WC and BC). Its worst setup path at WC
+runs from a boxed unit's output into the sequencer (``fault_line_q``), so
+the command path meets the clock with at least that. As in the RNS block of
+control unit and DMA, the 6 reset pins of the synchronizer's own flops are
+untimed and the other 1,933 are timed, and the proof ends without an answer
+at the synchronizer (``g_copy[2].release_q``, exit 2), so the block counts
+for timing only.
 
 Not run
 -------

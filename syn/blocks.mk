@@ -67,7 +67,7 @@ PNR_TOP_apy_rns_host_regs    = apy_host_regs
 PNR_PARAMS_apy_rns_host_regs = CORES 1 LANES 1 ID_WORD 1095782995 CONFIG_WORD 268959760 CONTEXTS 0
 
 # The MAC array's die is sized for its pins: 2,400 port bits of its own and
-# about 1,600 more at the lanes' pins
+# about 1,800 more at the lanes' pins
 PNR_UTILIZATION_apy_rns_mac  = 8
 
 # Control unit and DMA together, outside PNR_BLOCKS
@@ -105,7 +105,7 @@ PNR_PARAMS_apy_msk_dma_rd  = LAND_W 9
 PNR_PARAMS_apy_msk_core    = LANES 2
 PNR_BOXES_apy_msk_core     = apy_seq apy_exec apy_spad apy_twiddle apy_mover apy_msk_lane
 # The core's and the DMA's own logic is small, and every wire between their
-# units is a port bit of the block (8,096 and 4,560 pins), so their dies are
+# units is a port bit of the block (8,098 and 4,602 pins), so their dies are
 # sized for their pins
 PNR_UTILIZATION_apy_msk_core = 0.6
 PNR_UTILIZATION_apy_msk_dma  = 3
@@ -142,7 +142,7 @@ PNR_PARAMS_apy_msk_host_regs = CORES 1 LANES 2 ID_WORD 1095781707 CONFIG_WORD 17
 # into the write half has the least slack of the whole block in synthesis, and
 # the blocks above time it in halves. This block holds the sequencer, the core
 # and DMA glue and the write half, with every other unit as a box (make
-# pnr-block PNR_BLOCK=apy_msk_seq_dma). It is 51,543 cells, past the limit.
+# pnr-block PNR_BLOCK=apy_msk_seq_dma). It is 52,490 cells, past the limit.
 PNR_TOP_apy_msk_seq_dma         = apy_msk_top
 PNR_FILES_apy_msk_seq_dma       = rtl/msk.f
 PNR_PARAMS_apy_msk_seq_dma      = LANES 2

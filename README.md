@@ -488,19 +488,20 @@ cycles the lanes were busy.
 | masked HSTORE, N = 4,096, write beats a cycle from first AW to last B, host memory answering at once | none | 0.796 (1,024 beats in 1,286 cycles) | `make test` (`msk_fig_store`) |
 | cycle count of one program with different secrets and different entropy | identical | identical | `make test` (`msk_timing`) |
 | two runs of one four-job script with reseeds, different shares and different entropy words: every manager-port and entropy handshake, register answer apart from read data, interrupt edge and completion, cycle by cycle | identical | identical over 11,140 trace lines (3,315 manager-port handshakes, 100 entropy words, 4 completions); each of three planted data-dependent stalls makes it fail | `make msk-ct-compare` |
-| top-level tests against the model, LANES = 2 and 4, six of them at LANES = 1 | pass, the same trace in both simulators | 50 of 50 pass in the simulator and in Verilator, traces equal | `make test` (`make msk-top`) |
-| model checks: eSTREAM Trivium vectors, exact mask reduction, share sums against the engine's model for every operation and random programs, output distribution (chi-square at q = 17), masks left to timing | pass | 26 of 26 | `make test` (`make msk-model`) |
-| unit testbenches: Trivium, mask reduction, mask unit (LANES = 2 and 4), seed buffer, cross unit, masked lane in every mode, and a smoke test of the whole block | pass in both simulators | 7 of 7 | `make test` (`make msk-unit`) |
+| top-level tests against the model, LANES = 2 and 4, six of them at LANES = 1 | pass, the same trace in both simulators | 66 of 66 pass in the simulator and in Verilator, traces equal | `make test` (`make msk-top`) |
+| model checks: eSTREAM Trivium vectors, exact mask reduction, share sums against the engine's model for every operation and random programs, output distribution (chi-square at q = 17), masks left to timing | pass | 28 of 28 | `make test` (`make msk-model`) |
+| unit testbenches: Trivium, mask reduction, mask unit (LANES = 2 and 4), seed buffer, cross unit, masked lane in every mode, the DMA's cuts after bus errors, and a smoke test of the whole block | pass in both simulators | 8 of 8 | `make test` (`make msk-unit`) |
 | proofs: mask reduction against floor(x * q / 2^16) at 8 bits; the masked lane's mode registers; both output shares of every mode at 12 bits against the specification; that the shares sum to the unmasked result; share separation of the masked lane in both directions; share order and clearing of the DMA's shared path; constant time of the block composed from miters of its units, the target ports at the block's landing depth of 272 | pass; a bounded proof states its depth | 36 of 36: the reduction by a run of depth 4 from a free state, which covers every cycle of its three-stage pipeline; the others for all time (see known issues for the widths, stand-ins and the DMA proof's command sizes) | `make formal` |
-| planted faults, 30 rows drawn across the Mask units | all killed, at most two waived over the whole table | 25 killed, 4 left the table (M82, M83 and M85 because slang refuses them in the block, M76 because its line went with the write half's single busy term), 1 neither killed nor proved (M81, known issues) | `make mutants` |
+| planted faults, 30 rows drawn across the Mask units | all killed, at most two waived over the whole table | 24 killed, 5 left the table (M82, M83 and M85 because slang refuses them in the block, M76 because its line went with the write half's single busy term, M74 because its line went when the read half's request stopped feeding the walker's next state), 1 neither killed nor proved (M81, known issues) | `make mutants` |
 
 ### Synthesis
 
 Synthesis of LANES = 2 at 400 MHz at the ASAP7 slow corner
-(`make synth-msk`) gives 364,835 cells (70,692 registers), of which 126 are
+(`make synth-msk`, run on commit 4672f44, whose RTL is that of this release)
+gives 366,679 cells (71,029 registers), of which 126 are
 register-file macros: 48 in each share's scratchpad and 15 in each share's
 target port, which holds sixteen read bursts. The estimate of the whole with
-layout wires meets the clock with 416 ps to spare, and every unit meets it.
+layout wires meets the clock with 349 ps to spare, and every unit meets it.
 Every reset pin is timed for recovery and removal as in the engine.
 The control unit's descriptor queue shifts toward a fixed head register, so
 every decision on the head starts at a flop. Before, a read pointer chose the
@@ -516,20 +517,20 @@ masked lanes, the Trivium and reduction rows all four mask streams, and a
 | engine lanes, two in each masked lane | 60,800 | +660 | 204 | +2,428 | +57 |
 | cross units | 50,100 | +491 | 48 | +2,428 | +57 |
 | compute pipeline | 21,938 | +832 | 963 | +2,428 | +57 |
-| sequencer | 11,743 | +389 | 369 | +2,428 | +57 |
+| sequencer | 11,766 | +267 | 369 | +2,428 | +57 |
 | scratchpads | 6,706 | +1,519 | 16 | +2,428 | +57 |
 | twiddle store | 55,905 | +882 | 22 | +2,428 | +57 |
-| target ports | 26,486 | +245 | 204 | +2,420 | +48 |
+| target ports | 26,486 | +244 | 204 | +2,420 | +48 |
 | core, rest | 1,735 | +1,406 | 141 | +2,428 | +57 |
-| control | 15,162 | +127 | 623 | +2,420 | +48 |
+| control | 15,175 | +57 | 623 | +2,420 | +48 |
 | mask unit, rest | 1,019 | +1,304 | 4 | +2,428 | +57 |
 | Trivium streams | 6,236 | +946 | 0 | none | none |
 | seed buffer | 2,061 | +1,201 | 15 | +2,420 | +48 |
 | mask reductions | 30,916 | +625 | 12 | +2,428 | +57 |
-| DMA, rest | 2,879 | +632 | 638 | +2,428 | +57 |
-| DMA read half | 20,999 | +153 | 391 | +2,428 | +57 |
-| DMA write half | 36,465 | +487 | 699 | +2,420 | +48 |
-| host registers | 6,029 | +813 | 1,350 | +2,420 | +48 |
+| DMA, rest | 3,422 | +354 | 717 | +2,428 | +57 |
+| DMA read half | 21,868 | +191 | 406 | +2,428 | +57 |
+| DMA write half | 36,836 | +239 | 722 | +2,420 | +48 |
+| host registers | 6,053 | +930 | 1,350 | +2,420 | +48 |
 
 The engine's compute pipeline and sequencer, which take parameters for this
 block, meet the clock when each is synthesized alone at the engine's
@@ -552,7 +553,11 @@ their unit and are laid out alone. The core and the DMA are laid out around
 their units as boxes. All fifteen blocks route every net with no router
 violation, meet setup and hold at the slow (WC) and fast (BC) corners at
 400 MHz with their reset pins timed, and are proved equal to their RTL, the
-boxes compared at their pins. Slacks are in ps.
+boxes compared at their pins. The rows are from the `make pnr` of commit
+443be53, but for the sequencer (`make pnr-block` on a04c58c), the DMA's
+write half (on 9a474bf) and the DMA's read half and own logic (on 4672f44).
+Every other Mask block's RTL is the same in its run and in this release, and
+so is the write half's. Slacks are in ps.
 
 | block | parameters | synthesis cells | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|
@@ -560,9 +565,9 @@ boxes compared at their pins. Slacks are in ps.
 | cross unit | default | 25,543 | 1,214 | 50 | 1,661 | 23 |
 | mask unit with Trivium streams and seed buffer | LANES = 2, reductions as boxes | 9,308 | 1,609 | 66 | 1,808 | 27 |
 | mask reduction | default | 7,798 | 1,148 | 78 | 1,598 | 37 |
-| DMA read half | LAND_W = 9, as in the block | 21,842 | 823 | 61 | 1,195 | 25 |
-| DMA write half | default | 36,433 | 964 | 67 | 1,251 | 30 |
-| DMA, rest | halves as boxes | 2,887 | 436 | 79 | 978 | 39 |
+| DMA read half | LAND_W = 9, as in the block | 18,669 | 965 | 59 | 1,252 | 26 |
+| DMA write half | default | 36,679 | 906 | 69 | 1,237 | 30 |
+| DMA, rest | halves as boxes | 3,499 | 456 | 79 | 991 | 38 |
 | control | default | 15,759 | 821 | 39 | 1,192 | 20 |
 | core, rest | LANES = 2, units as boxes | 1,789 | 1,168 | 56 | 1,339 | 31 |
 | host registers | CORES = 1, LANES = 2, Mask words | 5,757 | 1,271 | 85 | 1,390 | 35 |
@@ -572,37 +577,26 @@ boxes compared at their pins. Slacks are in ps.
 | twiddle store | LANES = 2, multipliers as boxes | 33,824 | 1,100 | 80 | 1,590 | 36 |
 | Montgomery multiplier | default | 11,588 | 1,236 | 79 | 1,643 | 35 |
 
-The synthesized netlist of LANES = 2 (350,980 cells) passes `msk_smoke` in
+The synthesized netlist of LANES = 2 (351,649 cells) passes `msk_smoke` in
 the simulator and, started from unknown state, leaves reset with every valid,
 ready, irq and AXI handshake output known (`make gate-msk-test`,
-`make gate-msk-reset`, both in `make gate`).
+`make gate-msk-reset`, both in `make gate`, run on commit 4672f44).
 
 ### Known issues
 
-- A command that a half of the Mask DMA has already taken when its job's bus
-  error comes back still issues all its bursts. This happens beside a load
-  that fails in share 1, behind a failing store or a failing program fetch.
-  The specification says that no later instruction issues after the error
-  response. Commands still queued at the DMA's input are dropped with their
-  notices (`msk_bus_error_queued`). The tests `msk_bus_error_stop_share1`,
-  `msk_bus_error_stop_store` and `msk_bus_error_stop_program` fail on it and
-  are listed in `dv/known_failures.txt`. A mend that numbered the commands in
-  four bits and cut the later commands' walks was tried and withdrawn: a cut
-  walk could resume when an older command's error arrived later and moved the
-  failing number back, and the share-order proof (`msk/dma_share`, task
-  `asks`) did not close on it.
 - Stores run at about 0.8 beats a cycle (`msk_fig_store`): a write burst's
   beats are read from its share's scratchpad through the target port, whose
   few read entries bound the rate. No target is set for it.
 - The block is laid out and proved unit by unit only. A path from one unit
   into another is timed in two halves against the port budgets. The flat
-  netlist of `make gate-msk-synth` meets the clock by 4 ps in synthesis's
-  estimate, on the command path from the sequencer into the DMA write half.
-  That path was laid out whole once (`make pnr-block
-  PNR_BLOCK=apy_msk_seq_dma`, 51,791 cells, setup at least +130 ps at WC, on
-  a path from a boxed unit into the sequencer), but the proof of that block
-  ended without an answer at the reset synchronizer, whose copies of the
-  last stage find no partner in the reference. Other paths between units
+  netlist of `make gate-msk-synth` meets the clock by 14 ps in synthesis's
+  estimate, on a path inside the sequencer's issue stage. The command path
+  from the sequencer into the DMA, the latest of earlier netlists, was laid
+  out whole (`make pnr-block PNR_BLOCK=apy_msk_seq_dma` on commit 4672f44,
+  52,490 cells, setup at least +186 ps at WC, on a path from a boxed unit
+  into the sequencer), but the proof of that block ended without an answer
+  at the reset synchronizer, whose copies of the last stage find no partner
+  in the reference. Other paths between units
   are not laid out whole. The gate-level run covers one test at LANES = 2.
 - Share separation is proved for the masked lane (`msk/share`), and share
   order and clearing for the DMA's shared path (`msk/dma_share`) with
@@ -640,10 +634,16 @@ ready, irq and AXI handshake output known (`make gate-msk-test`,
   is open, jobs that may not be fetched before their ring stops), the
   testbench checks the masked outputs by range and share sum and the entropy
   words by a lower bound, and everything else bit for bit. The model still
-  refuses a store after a failing transfer that does not wait for it (apart
-  from a store behind a load that fails in share 0), a program or seeds that
-  an earlier job may still write, and a public load of one share whose masks
-  timing decides, so those cases are not tested. The model completes a seed
+  refuses a store that may issue before a bus error returns while its data
+  is left to timing, a program or seeds that an earlier job may still write,
+  and a public load of one share whose masks timing decides, so those cases
+  are not tested. Where two instructions of a job may fail, the completion's
+  index is left open, as the specification leaves it.
+- `msk_bus_error_next_job` aims at a job whose program read reaches the DMA
+  before its own seed read while the DMA still holds the error flag of the
+  job before it with the same `job_id`. In every round the seed read came
+  first, so the test does not reach that order. The DMA keeps the flag per
+  generation for that case, which the DMA's checker follows. The model completes a seed
   error beside an illegal first instruction as BUS_ERROR at index 0, but no
   top-level test runs that case.
 - The constant-time harness of the compute pipeline and its stand-in in the
