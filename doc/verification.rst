@@ -910,6 +910,160 @@ for this tree.
      - 27
      - 0.9
 
+The tree of commit 7c01841, which holds the RTL of this release, was run from
+a clean clone with an empty HOME on all eight processors. Every step passed
+in 2,544 s (42 minutes 24 seconds), with 17,119 processor seconds in the
+steps, against 9,525 for the previous release's tree on six processors. The
+engine's ``top`` alone took 8,407 processor seconds against 3,706, although
+its tests grew by a few only, and its Verilator builds took 254 to 595 s each
+with one job. The rise has not been looked into. A step's processor seconds
+grow while it shares the processors, so the figure may overstate a run on
+two processors, which was not made. Coverage over the three blocks was 99.1%
+of lines (4,525 of 4,565), 98.9% of branches (2,110 of 2,134), 73 of 73
+cover points and 13 of 13 other cover properties. ``make formal`` passed
+its 86 tasks, the longest ``asks`` (249 s) and ``noc`` ``order`` (215 s),
+all 132 Mask top-level runs passed, and ``make mutants`` found no planted
+fault of its 90 that was neither killed nor waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall (s)
+     - Processor (s)
+     - Processors
+   * - ``top``
+     - pass
+     - 2,467
+     - 8,407
+     - 3.4
+   * - ``formal``
+     - pass
+     - 2,089
+     - 3,913
+     - 1.9
+   * - ``unit``
+     - pass
+     - 1,025
+     - 1,458
+     - 1.4
+   * - ``rns-top``
+     - pass
+     - 635
+     - 761
+     - 1.2
+   * - ``top-random``
+     - pass
+     - 131
+     - 132
+     - 1.0
+   * - ``rns-top-random``
+     - pass
+     - 7
+     - 6
+     - 0.9
+   * - ``ct-compare``
+     - pass
+     - 26
+     - 26
+     - 1.0
+   * - ``rns-ct-compare``
+     - pass
+     - 8
+     - 7
+     - 0.9
+   * - ``model-test``
+     - pass
+     - 61
+     - 49
+     - 0.8
+   * - ``perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``rns-perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``msk-model``
+     - pass
+     - 26
+     - 24
+     - 0.9
+   * - ``msk-top``
+     - pass
+     - 1,248
+     - 1,285
+     - 1.0
+   * - ``msk-top-random``
+     - pass
+     - 25
+     - 19
+     - 0.8
+   * - ``msk-perf``
+     - pass
+     - 0
+     - 0
+     - 0.0
+   * - ``msk-ct-compare``
+     - pass
+     - 12
+     - 12
+     - 1.0
+   * - ``mutants``
+     - pass
+     - 641
+     - 644
+     - 1.0
+   * - ``elab``
+     - pass
+     - 5
+     - 5
+     - 1.0
+   * - ``coverage``
+     - pass
+     - 8
+     - 8
+     - 1.0
+   * - ``lint-8-4``
+     - pass
+     - 58
+     - 57
+     - 1.0
+   * - ``lint-1-2``
+     - pass
+     - 13
+     - 12
+     - 0.9
+   * - ``lint-2-2``
+     - pass
+     - 17
+     - 16
+     - 0.9
+   * - ``lint-4-8``
+     - pass
+     - 61
+     - 60
+     - 1.0
+   * - ``lint-16-4``
+     - pass
+     - 147
+     - 144
+     - 1.0
+   * - ``lint-rns``
+     - pass
+     - 35
+     - 34
+     - 1.0
+   * - ``lint-msk``
+     - pass
+     - 48
+     - 40
+     - 0.8
+
 Top-level tests
 ---------------
 

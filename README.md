@@ -114,7 +114,7 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | lane idle cycles spent on seeds, N = 64 job then N = 4,096 on a new modulus (second review case 6) | none | 0 of 1,085 | `make test` (`sr6_small_then_large`) |
 | unloaded key read latency, request handshake to second response flit | at most 8 cycles | 8 cycles | `make test` |
 | constant-time pair, manager-port handshakes and completion cycles | identical | identical | `make test` (`ct_a`, `ct_b`) |
-| lines and branches of the RTL of the three blocks covered (Verilator runs of every unit test and of every top-level build of up to eight cores), test-plan cover points of the engine, Apiary-RNS and Apiary-Mask | at least 90% each, every cover point | 99.0% of lines (4,406 of 4,449), 98.7% of branches (2,053 of 2,081), 73 of 73 cover points, and 13 of 13 other cover properties of the checkers | `make coverage` |
+| lines and branches of the RTL of the three blocks covered (Verilator runs of every unit test and of every top-level build of up to eight cores), test-plan cover points of the engine, Apiary-RNS and Apiary-Mask | at least 90% each, every cover point | 99.1% of lines (4,525 of 4,565), 98.9% of branches (2,110 of 2,134), 73 of 73 cover points, and 13 of 13 other cover properties of the checkers | `make coverage` |
 | proofs: Montgomery reducer at 12 bits, constant-time miter, key isolation, network order and head-flit bound | pass; a bounded proof states its depth | 21 of 21 tasks pass with no bound: key isolation at the bank alone and behind the network by k-induction from reset, the core's constant-time miter composed from the compute-pipeline, twiddle-store, mover, landing-FIFO and key-bank miters by signal correspondence, the multiplier's pipeline by induction over its stages, the others unbounded | `make formal` |
 | planted faults | all killed, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
@@ -209,14 +209,21 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- CI's length was measured on this machine only, from a clean clone of the
-  tree as it lands with an empty HOME: 22 minutes 32 seconds on six
-  processors, every step passing. The run confined to two processors
-  (82 minutes 8 seconds) is of the previous release's tree and was not
-  repeated (verification plan, *Continuous integration*). One earlier run
-  on the CI machine failed six top-level runs
-  that its output did not name, and no run here reproduced them; CI's
-  output now ends with the failing lines of every failed step.
+- CI's length was measured on this machine only. A run of `.ci/run` of
+  commit 7c01841 (later commits changed documents only), from a clean clone
+  with an empty HOME on eight processors, passed every step in 2,544 s
+  (42 minutes 24 seconds), with 17,119 processor seconds in the steps. At that
+  rate a machine of two processors would need about 143 minutes, past the
+  120 allowed. The previous release's tree took 9,525 processor seconds on
+  six processors and 82 minutes confined to two (verification plan,
+  *Continuous integration*), and the tests added since do not account for
+  the rise, which has not been looked into. A
+  step's processor seconds also grow while it shares the processors with
+  other steps, so the figure may overstate a two-processor run. The
+  run confined to two processors was not repeated. One earlier run on the CI
+  machine failed six top-level runs that its output did not name, and no run
+  here reproduced them; CI's output now ends with the failing lines of every
+  failed step.
 - The core's constant-time proof assumes at the core what the compute
   pipeline, twiddle store and mover tasks prove, and the mover's task
   assumes what the landing FIFO tasks prove. This holds because none of
