@@ -1468,13 +1468,16 @@ assumptions:
   until it is taken,
 - the core's commands are programs of 1 to 16 beats, loads and stores of
   N = 64 or 128 (8 or 16 beats, the smallest the sequencer issues) and seeds
-  of 16 beats,
+  of 16 beats, and a command's tag index is 0 to 5, as the sequencer gives
+  its program fetch and its five DMA entries,
 - a target port returns a landing credit only for a flit it has taken, and
   answers only asks the write half has made (counted as they are made, a
   cycle before they reach the port, so a port may answer a cycle early),
 - B comes only for a write burst whose last W beat has been sent.
 
-R is free: beats may come in any cycle and with any RLAST. A beat is
+R is free: beats may come in any cycle, with any RLAST and any response,
+and so are B's responses, so bus errors cut commands at any point of the
+proof. A beat is
 labelled with the burst at the head of the route FIFO, which is its AR's
 because R returns in AR order on ID 0. Every data word (R data, the ports'
 answers and control write data) carries one free bit and zeros above it.
