@@ -251,9 +251,10 @@ targets did not change.
        layout, for ``apy_rns_mac``, ``apy_msk_core`` and the response plane
      - a04c58c
      - the port bits of these blocks
-   * - the four engine and RNS targets of ``make gate``
-     - a04c58c
-     - the gate-level results of the engine and Apiary-RNS
+   * - ``make synth`` and the six targets of ``make gate``
+     - 90f4771
+     - the gate-level results, on the tree of this release; ``make synth``
+       gave the figures of a04c58c
    * - ``make pnr-block`` of ``apy_msk_dma_wr``, one at a time
      - 9a474bf
      - the layout row marked 9a474bf

@@ -120,8 +120,8 @@ otherwise. `make test` writes them to `build/top/results.txt`.
 | Murphi models of the network and key bank | no error, under five minutes each | no error; 392,755 and 1,099,733 states | `make model` |
 
 Synthesis of the default build at 400 MHz at the ASAP7 slow corner
-(`make synth`, run on commit a04c58c, whose engine RTL is that of this
-release) gives 2,443,212 cells (486,127 registers) besides the RAM
+(`make synth`, run on commit 90f4771, whose RTL is that of this release,
+with the same figures as on a04c58c) gives 2,443,212 cells (486,127 registers) besides the RAM
 macros. Every unit meets the clock, the DMA with the least to spare (19 ps,
 on the path from the sequencer's command queue through the DMA's acceptance),
 and the estimate of the whole is met with 54 ps to spare. Every reset pin is timed for
@@ -183,7 +183,7 @@ document gives each row's commit. Slacks are in ps.
 The synthesized netlist of CORES = 1, LANES = 2 (685,455 cells) passes
 `job_n64` in the simulator and, started from unknown state, leaves reset with
 every valid, ready, irq and AXI handshake output known (`make gate-test` and
-`make gate-reset`, both in `make gate`, run on commit a04c58c).
+`make gate-reset`, both in `make gate`, run on commit 90f4771).
 
 ## Known issues
 
@@ -366,7 +366,7 @@ since. Slacks are in ps.
 The synthesized netlist of MACS = 8 (191,341 cells) passes `rns_macs8` in
 the simulator and, started from unknown state, leaves reset with every valid,
 ready, irq and AXI handshake output known (`make gate-rns-test` and
-`make gate-rns-reset`, both in `make gate`, run on commit a04c58c).
+`make gate-rns-reset`, both in `make gate`, run on commit 90f4771).
 
 ### Known issues
 
@@ -587,7 +587,8 @@ so is the write half's. Slacks are in ps.
 The synthesized netlist of LANES = 2 (351,649 cells) passes `msk_smoke` in
 the simulator and, started from unknown state, leaves reset with every valid,
 ready, irq and AXI handshake output known (`make gate-msk-test`,
-`make gate-msk-reset`, both in `make gate`, run on commit 4672f44).
+`make gate-msk-reset`, both in `make gate`, run on commit 90f4771 with
+the same netlist size as on 4672f44).
 
 ### Known issues
 
