@@ -592,6 +592,12 @@ the same netlist size as on 4672f44).
 
 ### Known issues
 
+- The control unit's slack in `make synth-msk` moves with changes elsewhere
+  in the block, although its path lies wholly inside the unit (from
+  `queue_count_q` to the ring engine's `write_q`): +57 ps on the tree of this
+  release, but between -136 and +169 ps in runs of nearby trees whose
+  changes were in the DMA alone. The mechanism was not found. The unit is
+  laid out alone with 821 ps to spare at WC.
 - Stores run at about 0.8 beats a cycle (`msk_fig_store`): a write burst's
   beats are read from its share's scratchpad through the target port, whose
   few read entries bound the rate. No target is set for it.
