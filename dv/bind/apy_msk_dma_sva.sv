@@ -497,8 +497,9 @@ module apy_msk_dma_sva
   // live from its take until its notice leaves or its job's abort is done.
   // Take stamps order the live commands. An error response on R or B cuts
   // the live commands of its job taken after the failing one (all of them
-  // for a seed read), and a command taken in the cycle of an error of its job
-  // or while its job is flagged is cut as it is taken.
+  // for a seed read, all others for a program fetch), and a command taken in
+  // the cycle of an error of its job or while the flag of its job's
+  // generation is set is cut as it is taken.
   localparam int unsigned CMDS = 6;
   localparam int unsigned ORDER = 64;
 
