@@ -427,7 +427,8 @@ and found them sound.
      - medium
      - The interface specifications now say that an address offered in the
        response's cycle stays offered, and that zero strobes apply to the
-       beats first offered after that cycle.
+       beats first offered after that cycle (in the engine's, from the
+       second cycle after it).
      - the port checker's quiet ranges and strobe rule, and the DMA checker
    * - A dropped load's notice comes through share 0's port, which the plan
        reserved for other notices.

@@ -607,9 +607,10 @@ Errors
      - the transfer's other bursts complete on the bus, the job issues nothing
        more, drains and ends ``BUS_ERROR``. No later instruction issues after
        the error response, though an address it offered in the response's
-       cycle stays offered until it is taken, as AXI requires. Write bursts of later instructions that are
-       already on the bus finish with ``WSTRB`` zero on the beats sent after
-       the error response. A store (``HSTORE``, ``KEYSTORE``) still issues
+       cycle stays offered until it is taken, as AXI requires. Write bursts of
+       later instructions that are already on the bus finish with ``WSTRB``
+       zero on every beat first offered from the second cycle after the error
+       response. A store (``HSTORE``, ``KEYSTORE``) still issues
        every burst of its transfer, and only the beats in error are lost.
        Each line of a ``KEYLOAD`` that met the error is either written and
        owned by the job's context or left as it was, and the completion's

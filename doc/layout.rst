@@ -216,8 +216,8 @@ up the target:
 Results
 -------
 
-Every measured figure of this document comes from one of the runs below,
-made on two commits. Between them the RTL changed in six files only: the
+Every measured figure of this document comes from one of the runs below.
+Between 443be53 and a04c58c the RTL changed in six files only: the
 sequencer (``apy_seq.sv``) and the engine's DMA (``apy_dma.sv``,
 ``apy_dma_cmd.sv``, ``apy_dma_issue.sv``, ``apy_dma_rd.sv`` and
 ``apy_dma_wr.sv``). The layout's configuration, constraints, hooks and make
