@@ -910,159 +910,187 @@ for this tree.
      - 27
      - 0.9
 
-The tree of commit 7c01841, which holds the RTL of this release, was run from
-a clean clone with an empty HOME on all eight processors. Every step passed
-in 2,544 s (42 minutes 24 seconds), with 17,119 processor seconds in the
-steps, against 9,525 for the previous release's tree on six processors. The
-engine's ``top`` alone took 8,407 processor seconds against 3,706, although
-its tests grew by a few only, and its Verilator builds took 254 to 595 s each
-with one job. The rise has not been looked into. A step's processor seconds
-grow while it shares the processors, so the figure may overstate a run on
-two processors, which was not made. Coverage over the three blocks was 99.1%
-of lines (4,525 of 4,565), 98.9% of branches (2,110 of 2,134), 73 of 73
-cover points and 13 of 13 other cover properties. ``make formal`` passed
-its 86 tasks, the longest ``asks`` (249 s) and ``noc`` ``order`` (215 s),
-all 132 Mask top-level runs passed, and ``make mutants`` found no planted
-fault of its 90 that was neither killed nor waived.
+The tree of commit 23f1d29, which holds the RTL of this release (that of
+7c01841), was run twice from a clean clone with an empty HOME, nothing else
+running beside it: once on all eight processors, where every step passed in
+1,110 s (18 minutes 30 seconds) with 8,299 processor seconds in the steps, and
+once confined to two (``taskset -c 0,1``), where every step passed in 4,568 s
+(76 minutes 8 seconds) with 8,789 processor seconds. ``top`` held most of
+the two-processor run's length. Coverage over the three blocks was 99.1% of
+lines (4,525 of 4,565), 98.9% of branches (2,110 of 2,134), 73 of 73 cover
+points and 13 of 13 other cover properties. ``make formal`` passed its 86
+tasks, all 132 Mask top-level runs passed, and ``make mutants`` found no
+planted fault of its 90 that was neither killed nor waived. An earlier
+run of 7c01841 on eight processors had taken 2,544 s and 17,119 processor
+seconds, ``top`` alone 8,407; what else the machine ran then is not on
+record, and the difference was not looked into further.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Result
-     - Wall (s)
+     - Wall, 8 processors (s)
      - Processor (s)
-     - Processors
+     - Wall, 2 processors (s)
+     - Processor (s)
    * - ``top``
      - pass
-     - 2,467
-     - 8,407
-     - 3.4
+     - 1,068
+     - 3,904
+     - 3,900
+     - 4,101
    * - ``formal``
      - pass
-     - 2,089
-     - 3,913
-     - 1.9
+     - 969
+     - 1,967
+     - 2,353
+     - 2,257
    * - ``unit``
      - pass
-     - 1,025
-     - 1,458
-     - 1.4
+     - 597
+     - 753
+     - 830
+     - 776
    * - ``rns-top``
      - pass
-     - 635
-     - 761
-     - 1.2
+     - 382
+     - 378
+     - 413
+     - 384
    * - ``top-random``
      - pass
-     - 131
-     - 132
-     - 1.0
+     - 53
+     - 53
+     - 52
+     - 53
    * - ``rns-top-random``
      - pass
-     - 7
-     - 6
-     - 0.9
+     - 3
+     - 2
+     - 3
+     - 3
    * - ``ct-compare``
      - pass
-     - 26
-     - 26
-     - 1.0
+     - 11
+     - 10
+     - 10
+     - 10
    * - ``rns-ct-compare``
      - pass
-     - 8
-     - 7
-     - 0.9
+     - 1
+     - 1
+     - 1
+     - 1
    * - ``model-test``
      - pass
-     - 61
-     - 49
-     - 0.8
+     - 17
+     - 16
+     - 20
+     - 19
    * - ``perf``
      - pass
      - 0
      - 0
-     - 0.0
+     - 0
+     - 0
    * - ``rns-perf``
      - pass
      - 0
      - 0
-     - 0.0
+     - 0
+     - 0
    * - ``msk-model``
      - pass
-     - 26
-     - 24
-     - 0.9
+     - 13
+     - 12
+     - 12
+     - 12
    * - ``msk-top``
      - pass
-     - 1,248
-     - 1,285
-     - 1.0
+     - 660
+     - 674
+     - 559
+     - 665
    * - ``msk-top-random``
      - pass
-     - 25
-     - 19
-     - 0.8
+     - 15
+     - 13
+     - 14
+     - 11
    * - ``msk-perf``
      - pass
      - 0
      - 0
-     - 0.0
+     - 0
+     - 0
    * - ``msk-ct-compare``
      - pass
-     - 12
-     - 12
-     - 1.0
+     - 6
+     - 6
+     - 6
+     - 5
    * - ``mutants``
      - pass
-     - 641
-     - 644
-     - 1.0
+     - 277
+     - 257
+     - 270
+     - 268
    * - ``elab``
      - pass
-     - 5
-     - 5
-     - 1.0
+     - 3
+     - 3
+     - 2
+     - 2
    * - ``coverage``
      - pass
-     - 8
-     - 8
-     - 1.0
+     - 4
+     - 4
+     - 3
+     - 3
    * - ``lint-8-4``
      - pass
-     - 58
-     - 57
-     - 1.0
+     - 39
+     - 38
+     - 34
+     - 34
    * - ``lint-1-2``
      - pass
-     - 13
-     - 12
-     - 0.9
+     - 8
+     - 8
+     - 7
+     - 7
    * - ``lint-2-2``
      - pass
-     - 17
-     - 16
-     - 0.9
+     - 12
+     - 10
+     - 9
+     - 9
    * - ``lint-4-8``
      - pass
-     - 61
-     - 60
-     - 1.0
+     - 42
+     - 37
+     - 33
+     - 32
    * - ``lint-16-4``
      - pass
-     - 147
-     - 144
-     - 1.0
+     - 103
+     - 95
+     - 86
+     - 85
    * - ``lint-rns``
      - pass
-     - 35
-     - 34
-     - 1.0
+     - 23
+     - 21
+     - 23
+     - 22
    * - ``lint-msk``
      - pass
-     - 48
-     - 40
-     - 0.8
+     - 43
+     - 37
+     - 31
+     - 30
+
 
 Top-level tests
 ---------------

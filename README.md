@@ -209,21 +209,15 @@ are listed in `dv/known_failures.txt`.
 - Utilization at LANES = 8 is below the default build's targets (see the
   table); the targets are stated for the default build.
 - Two planted faults are waived with reasons in `dv/mutants/waived.txt`.
-- CI's length was measured on this machine only. A run of `.ci/run` of
-  commit 7c01841 (later commits changed documents only), from a clean clone
-  with an empty HOME on eight processors, passed every step in 2,544 s
-  (42 minutes 24 seconds), with 17,119 processor seconds in the steps. At that
-  rate a machine of two processors would need about 143 minutes, past the
-  120 allowed. The previous release's tree took 9,525 processor seconds on
-  six processors and 82 minutes confined to two (verification plan,
-  *Continuous integration*), and the tests added since do not account for
-  the rise, which has not been looked into. A
-  step's processor seconds also grow while it shares the processors with
-  other steps, so the figure may overstate a two-processor run. The
-  run confined to two processors was not repeated. One earlier run on the CI
-  machine failed six top-level runs that its output did not name, and no run
-  here reproduced them; CI's output now ends with the failing lines of every
-  failed step.
+- CI's length was measured on this machine only. Commit 23f1d29 (the RTL of
+  7c01841), from a clean clone with an empty HOME and nothing beside it,
+  passed every step in 1,110 s on eight processors (8,299 processor seconds)
+  and in 4,568 s (76 minutes) confined to two. An earlier run of 7c01841 on
+  eight processors took 17,119 processor seconds; the difference was not
+  looked into further (verification plan, *Continuous integration*). One
+  earlier run on the CI machine failed six top-level runs that its output did
+  not name, and no run here reproduced them; CI's output now ends with the
+  failing lines of every failed step.
 - The core's constant-time proof assumes at the core what the compute
   pipeline, twiddle store and mover tasks prove, and the mover's task
   assumes what the landing FIFO tasks prove. This holds because none of
