@@ -931,9 +931,9 @@ record, and the difference was not looked into further.
    * - Step
      - Result
      - Wall, 8 processors (s)
-     - Processor (s)
+     - Processor, 8 processors (s)
      - Wall, 2 processors (s)
-     - Processor (s)
+     - Processor, 2 processors (s)
    * - ``top``
      - pass
      - 1,068
@@ -1090,7 +1090,6 @@ record, and the difference was not looked into further.
      - 37
      - 31
      - 30
-
 
 Top-level tests
 ---------------
